@@ -1,0 +1,264 @@
+Lithophone-PUPPI microarchitecture
+==================================
+
+The block is a fixed-schedule pipeline of seven datapath units and a control
+unit. Nothing in the datapath stalls. Every event owns an 86-cycle slot at the
+ingest, and each later step starts a fixed number of cycles after the event's
+first accepted beat, its cycle 0. A sequencer token carrying the event's
+context (``ctx_t``: configuration snapshot, sequence number, flags and counts)
+passes from unit to unit with the event and starts each one. Every unit keeps
+the context of the event it is working on, so two events can be in one unit at
+once only on separate resources.
+
+.. code-block:: text
+
+    s_axis -> ingest -> pair array -> accumulate and log -+-> pile-up stats -+
+               |         (terms)          (alphas)         |                  v
+               +-- copies: charged words, region, pv ------+------------> weight -> egress -> m_axis
+               +-- copies: neutral words, region ---------------------------^
+    APB -> control (bridge, register file, configuration, CDF banks, counters)
+
+Clocks and resets
+-----------------
+
+``clk`` runs every datapath unit, the register file, the configuration, the
+CDF banks and the counters. ``pclk`` runs only the APB half of the bridge. The
+core reset is synchronized once in the top (``lpw_reset_sync``) and drives every
+unit. The control unit also takes the raw resets for its ``pclk`` side.
+
+The bridge carries one access at a time. The APB half holds the address, data
+and direction in ``pclk`` flops that ``presetn`` does not reset, loaded only
+when it issues a request, and toggles a request phase bit. The core half sees
+the phase through a two-flop synchronizer, captures the held payload (stable
+for at least two ``clk`` edges by then), performs the access and toggles its
+acknowledge phase, which returns the same way with the read data and error
+held stable. The core state of reset reaches ``pclk`` through a reset
+synchronizer and then through two further flops before any APB logic uses it,
+so that every ``pclk`` decision sees one clean value. After its own reset each
+half adopts the other's phase, and the APB half accepts accesses only after the
+core has signalled, through the synchronizers, that it is out of reset, has
+adopted the phase and has no access in progress.
+
+Schedule
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 15 30
+
+   * - step
+     - stages
+     - cycles
+   * - ingest window, first beat to forced close
+     -
+     - 0 to 85
+   * - input register, classify, store write
+     - 3
+     - last write 88
+   * - buffer swap, counts and flags final, token out, charged targets load
+     - 1
+     - 89
+   * - charged references, two a cycle
+     - 32
+     - 89 to 120
+   * - neutral targets load, neutral references
+     - 32
+     - 121 to 152
+   * - charged copy-out, four slots a cycle
+     - 16
+     - 123 to 138
+   * - neutral copy-out, four slots a cycle
+     - 16
+     - 139 to 154
+   * - pair pipeline, reciprocal and term, accumulate
+     - 14
+     - last charged term 134
+   * - hand-off, merger (eight lanes a cycle), log
+     - 8 + 7
+     - charged alphas 142 to 149
+   * - histogram fill, eight a cycle
+     - 3
+     - done 152
+   * - scan, eight bins a cycle, four regions in parallel; results latched
+     - 16 + 5
+     - done 173
+   * - median fraction, moments, floor, reciprocal, gain
+     - 17
+     - results 190
+   * - neutral alphas
+     -
+     - 174 to 181
+   * - weights, eight neutrals a cycle
+     - 8 + 11
+     - 202 to 209
+   * - output buffer claim, passed charged written eight slots a cycle
+     - 8
+     - 191 to 198
+   * - kept neutrals written
+     -
+     - 202 to 209
+   * - read start, buffer read, output register
+     - 3
+     - first beat 213
+
+The offsets are the named constants of ``lpw_pkg`` and do not depend on
+``LANES``. With fewer lanes the reference broadcast takes ``LANES / 2``
+cycles from the same start, and the copy-out, alpha and weight groups that do
+not exist are not sent.
+
+Buffer lifetimes
+~~~~~~~~~~~~~~~~
+
+An event store buffer of event n is last read at 154 and is refilled by event
+n+2 from 172 plus the ingest pipeline. The charged copy in the egress is
+written at 123 to 138 and last read at 198, and event n+1 rewrites it from
+209. The charged region and flag copy in the statistics is last read at 152
+by the fill. The neutral copy in the weight unit is written at 139 to 154 and
+last read at 198, and event n+1 rewrites it from 225. The neutral alpha buffer
+is written at 174 to 181 and read at 191 to 198. The statistics results are
+latched at the end of the scan, so the next event's subtraction, from 174,
+never changes what the arithmetic reads.
+
+Unit interfaces
+---------------
+
+Every interface is a strobe with data and carries no back pressure. Its timing
+is fixed by the schedule, and the receiving unit checks it with assertions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - signals
+     - from, to
+     - contents
+   * - ``event_start``, ``event_seq``
+     - ingest, control
+     - The cycle in which a first beat is accepted, and its sequence number.
+       The ingest samples ``cfg_next`` in that cycle.
+   * - ``cfg_next``
+     - control, ingest
+     - The configuration that an event starting in this cycle uses: the
+       staged copy if an apply is pending, else the active one.
+   * - ``ctx_valid``, ``ctx``
+     - ingest, pair array
+     - Token at 89.
+   * - ``target_load``, ``target_phase``, ``targets``
+     - ingest, pair array
+     - All ``LANES`` targets of a phase (valid, eta, phi) at 89 (charged,
+       phase 0) and 121 (neutral, phase 1).
+   * - ``ref_valid``, ``ref_phase``, ``refs``
+     - ingest, pair array
+     - Charged slots ``2c`` and ``2c + 1`` in cycle ``c`` of each phase
+       (valid and pv, eta, phi, pt squared), from 89 and from 121.
+   * - ``copy_valid``, ``copy_phase``, ``copy_group``, ``copies``
+     - ingest, statistics, weight, egress
+     - Slots ``4g`` to ``4g + 3`` of one class (valid, region, word): charged
+       from 123, neutral from 139, one group a cycle.
+   * - ``term_*``, ``terms``
+     - pair array, accumulate and log
+     - Two terms a lane a cycle for references ``2c`` and ``2c + 1``, with
+       the first and last cycle of each phase marked.
+   * - ``alpha_ctx_valid``, ``alpha_ctx``
+     - accumulate and log, statistics
+     - Token at 142.
+   * - ``alpha_valid``, ``alpha_phase``, ``alpha_group``, ``alphas``
+     - accumulate and log, statistics, weight
+     - Alphas of slots ``8g`` to ``8g + 7``: charged at 142 to 149, neutral
+       at 174 to 181.
+   * - ``stats_valid``, ``stats_ctx``, ``stats``
+     - statistics, weight, control
+     - Token and the four regions' median, gain and flags at 190.
+   * - ``cdf_table``
+     - control, weight
+     - Both banks, read by eight interpolating ports.
+   * - ``claim_valid``, ``claim_ctx``
+     - weight, egress
+     - Token at 191. The egress claims a slot or drops the event.
+   * - ``neutral_valid``, ``neutral_group``, ``neutrals``
+     - weight, egress
+     - Slots ``8g`` to ``8g + 7``: keep flag and output word, 202 to 209.
+   * - ``count``
+     - ingest, weight, egress to control
+     - Counter increments of the cycle.
+
+Units
+-----
+
+Ingest
+~~~~~~
+
+Accepts beats, skips null candidates, classifies by type, checks phi, assigns
+the region and places each candidate in the next free slot of its class. It
+precomputes pt squared of the charged candidates. The event store is
+double-buffered and held in flops, so the pair array loads all targets in one
+cycle and reads two references a cycle. While the array runs, the ingest
+copies out what later units need. It paces first beats to one every 86 cycles
+and performs the forced close.
+
+Pair array
+~~~~~~~~~~
+
+``LANES`` target lanes, each with two pair pipelines, and a broadcast of two
+references a cycle through registered, replicated fan-out. Each pipeline forms
+the deltas, wraps delta-phi, rejects deltas of 256 or more before the squares,
+squares each delta in its own stage, sums, applies the window, normalizes
+``dr2`` by its leading zeros, reads ``RECIP7`` and multiplies by the pt
+squared mantissa. The output is a term or zero.
+
+Accumulate and log
+~~~~~~~~~~~~~~~~~~
+
+Each lane keeps four partial sums. Term stream 0 alternates between partials
+0 and 1 and stream 1 between 2 and 3, so each partial takes a term every
+second cycle, and the float add has a two-cycle loop. All terms are positive,
+so the add needs alignment and at most a one-bit renormalization. At a phase
+end the partials are copied to a hand-off register so the lane starts the next
+phase at once. A shared merger takes eight lanes a cycle, adds the partials in
+two levels and forms alpha with ``LOG9`` and the unit constant.
+
+Pile-up statistics
+~~~~~~~~~~~~~~~~~~
+
+Four regions, each with 128 bins of 13-bit counts in flops, a running total and
+a count of events held. The history RAM (64 events of 64 entries of 10 bits:
+region, bin, valid) sits behind the RAM wrapper, is written eight entries a
+cycle at the fill and read for the subtraction, never in the same cycle. The
+subtraction of the leaving event runs two entries a cycle between the previous
+event's scan and this event's fill. The scan reads eight bins a cycle from bin
+0 with a running sum, finds the median bin, and gathers the left moments
+``A0``, ``A1`` and ``A2`` of the bins below it. Its results are latched, and a
+pipeline forms the median, ``N``, the floor test and the gain.
+
+Weight
+~~~~~~
+
+Eight neutrals a cycle, each with its own interpolating read of the event's
+CDF bank. It computes ``d``, the table position, the weight, the weighted pt
+and the cuts, and builds the output word.
+
+Egress
+~~~~~~
+
+Claims a slot of the two-event output buffer at 191 for every event, writes
+the passed charged candidates eight slots a cycle from its charged copy and
+then the kept neutrals, at positions from a running count. The buffer is banked
+eight ways by position in flops, each bank with its own write and read port,
+so eight writes for one event and a two-word read for another never collide.
+Reading starts once the event's last write is done.
+
+Control
+~~~~~~~
+
+The APB bridge, the register file, the staged and active configuration, both
+CDF banks with their validity checks and in-use tracking, the statistics
+readback and the saturating counters.
+
+Memories and wrappers
+---------------------
+
+Arrays of more than 4,096 bits go through ``lpw_ram_1p`` to the ASAP7 RAM
+macros, with a simulation model of each macro used. The histograms, the event
+store, the copies, the CDF banks, the output buffer and the small ROMs stay in
+flops, because they need several ports a cycle. Synchronizers and reset
+synchronizers are ``lpw_sync`` and ``lpw_reset_sync``.
