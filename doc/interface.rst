@@ -271,8 +271,10 @@ Latency and rate
 
 The first output beat of an event is presented with ``m_axis_tvalid`` exactly
 213 cycles after the event's cycle 0, when the previous events have left and
-the consumer is ready. The figure is the same for every occupancy, cut and
-configuration. Each later beat of the event follows on the next cycle while
+the consumer is ready. If the previous event's last beat is accepted in cycle
+212 of this event's timeline or later, the first beat is presented in the
+cycle after it, so events leave back to back. The figure is the same for every
+occupancy, cut and configuration. Each later beat of the event follows on the next cycle while
 the consumer is ready. The block accepts a new event every 86 cycles without
 drops while the consumer is ready.
 
@@ -284,8 +286,10 @@ buffer slot 191 cycles after its cycle 0. A slot stays claimed until the
 event's last beat has been accepted by the consumer. If both slots are claimed
 at the claim, the whole event is dropped: none of its beats appears, the
 events-dropped counter counts it, and its candidates that would have been sent
-are counted as dropped. Whether an event is dropped depends only on the
-consumer's past ``m_axis_tready``, never on any event's contents.
+are counted as dropped. A slot whose event's last beat is accepted in cycle
+``t`` can be claimed from cycle ``t + 1``. Whether an event is dropped
+therefore depends on the consumer's past ``m_axis_tready`` and on the lengths
+of the earlier events, never on the event's own contents.
 
 Configuration
 -------------
@@ -557,7 +561,8 @@ once its last beat has been accepted or it has been dropped.
      - ``NE_SENT``
      - neutral candidates written to the output buffer
 
-For every class the counters balance once every event is complete:
+For every class the counters balance once every event is complete, provided
+that no clear fell while an event was in flight and no counter has saturated:
 ``CH_IN = CH_DISCARD + CH_TRUNCATED + CH_BAD_PHI + CH_PILEUP + CH_DROPPED +
 CH_SENT`` and ``NE_IN = NE_DISCARD + NE_TRUNCATED + NE_BAD_PHI + NE_CUT +
 NE_DROPPED + NE_SENT``. Events cut off by a core reset are not complete.

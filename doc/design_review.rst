@@ -1,0 +1,224 @@
+Design review
+=============
+
+The plan was reviewed before any RTL by reviewers who had no part in it and
+who read only the requirements and the plan. They worked concrete cases through
+it and reported the faults they could show. A second reading of the plan found
+further cases at the clock-domain crossing and in the statistics. Each row
+gives the failing case, its severity, the fix now in the design, and the test
+or run that covers it.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 8 26 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-1
+     - A legal ``tlast`` beat at cycle 85 reached the event store after the
+       buffer swap, so lanes 62 and 63 loaded stale targets.
+     - high
+     - Three-stage ingest pipeline, swap and target load at 89.
+     - ``tb_ingest`` (tlast at cycle 85 with charged slots 62 and 63)
+   * - DR-2
+     - Single-buffered copies outlived the slot and were rewritten by the
+       next event before their last read.
+     - high
+     - Fixed copy order (charged 123 to 138, neutral 139 to 154), each copy
+       held by the unit that reads it last, with write-after-last-read
+       assertions.
+     - ``tb_ingest``, ``full_rate``
+   * - DR-3
+     - The statistics read live histogram state while the next event's
+       subtraction ran, so W = 1 at the minimum entry count took the
+       fallback.
+     - high
+     - Scan results latched at the end of the scan. The arithmetic reads
+       only the latch.
+     - ``tb_stats`` (DR-3 case), ``dr3``
+   * - DR-4
+     - The output slot claim at the first write made drops depend on the
+       event's contents.
+     - medium
+     - Every event claims at 191.
+     - ``tb_egress`` (same stall, different contents)
+   * - DR-5
+     - One-port output buffer and copy memories collided between a write of
+       one event and a read of another.
+     - high
+     - Output buffer banked eight ways by position in flops, one write and
+       one read port a bank. Copies in flops.
+     - ``tb_egress`` (write and read in one cycle), ``mixed`` with stalls
+   * - DR-6
+     - After an APB reset the core's stale acknowledge completed the next
+       access, and a write during a held core reset completed with OKAY.
+     - high
+     - Core reset state synchronized into ``pclk`` with PSLVERR while set,
+       phase bits adopted after each reset, stale requests ignored.
+     - ``tb_control`` (reset of each domain at each handshake phase),
+       ``resets``
+   * - DR-7
+     - The CDF bank named by a pending apply could still be written after its
+       check.
+     - high
+     - Table writes refused to the active bank, the pending bank and a bank
+       in flight.
+     - ``tb_control``, ``retune``
+   * - DR-8
+     - Neutral accounting could not balance, and output events carried no
+       number.
+     - high
+     - Counters per class and cause in candidates, sequence number in
+       ``m_axis_tuser``.
+     - every top-level test (counter balance in the pass decision)
+   * - DR-9
+     - A cone retune left old-cone alphas in the histograms for up to W
+       events.
+     - high
+     - A change of R0 or Rmin restarts every region.
+     - ``tb_stats``, ``window``
+   * - DR-10
+     - A core reset in mid-event broke event boundaries on both streams.
+     - high
+     - ``rst_n`` is ARESETn of both streams. The first beat after reset
+       starts a new event.
+     - ``resets``
+   * - DR-11
+     - All alphas in one bin left the left side empty, so 1/RMS^2 came out
+       zero and the floor never applied.
+     - medium
+     - An empty left side takes the RMS floor.
+     - ``tb_stats``, ``corners``
+   * - DR-12
+     - The latency margin was about 4 cycles once each step's stages were
+       counted.
+     - medium
+     - Stage counts in the schedule, chi-square scale folded into the gain,
+       weights eight a cycle. First beat at 213.
+     - latency measurement in every top-level test
+   * - DR-13
+     - A log2 mantissa table under 512 entries misses its share of the alpha
+       budget.
+     - medium
+     - ``LOG9`` has 512 entries read at the interval midpoint.
+     - ``tb_alpha`` sweep, ``make accuracy``
+   * - DR-14
+     - The 16-lane layout is about 180,000 cells, past the 40,000-cell rule.
+     - medium
+     - No change, because the requirements name 16 lanes for the layout run.
+     - ``make pnr`` (not yet run)
+
+Second reading
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 8 26 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - SR-1
+     - An APB reset while a request crossed let the core capture a mixture of
+       old and new address and data bits.
+     - high
+     - Payload held in ``pclk`` flops that ``presetn`` does not reset,
+       loaded only when a request is issued.
+     - ``tb_control``
+   * - SR-2
+     - The asynchronously set core-reset flag was used directly by several
+       ``pclk`` flops, which could disagree.
+     - high
+     - The flag passes two further ``pclk`` flops before any use.
+     - ``tb_control``
+   * - SR-3
+     - The first access after a core reset could be ignored as stale and hang
+       the bus.
+     - high
+     - PSLVERR until a core-ready flag, set after phase adoption, reaches
+       ``pclk``.
+     - ``tb_control``, ``resets``
+   * - SR-4
+     - After an APB reset the answer to the old access completed a new one.
+     - high
+     - A resynchronization request after ``presetn``, answered only when no
+       access is in progress.
+     - ``tb_control``
+   * - SR-5
+     - A core reset could activate a CDF bank that never passed its check.
+     - high
+     - A core reset loads both banks with the valid default table.
+     - ``tb_control``, ``resets``
+   * - SR-6
+     - An empty region with ``min_entries`` 0 had no defined median.
+     - medium
+     - A total of zero always takes the fallback.
+     - ``tb_stats``
+
+Review of the specification
+---------------------------
+
+The specification that replaced the plan (interface, arithmetic and
+microarchitecture) was reviewed in the same way. The arithmetic, the window
+and restart rules and the schedule were worked through at their extremes with
+no fault found: the worst alpha error over every kept ``dr2`` up to R0 = 0.8
+was 0.0078, and every intermediate fits its width.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 8 26 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - CR-1
+     - An APB reset a few ``pclk`` cycles after a request toggle made the APB
+       half adopt a stale acknowledge phase, so the core performed the held
+       access again (a second ``clear``) or a new access completed with the
+       old answer.
+     - medium
+     - The APB half changes its request phase only to issue a request. While
+       ``presetn`` is asserted, seen in ``clk`` through a reset synchronizer,
+       the core performs nothing and follows the request phase, and the APB
+       half takes accesses only after the core reports itself idle and
+       adopted.
+     - ``tb_control`` (APB reset 1 to 6 cycles after a request)
+   * - CR-2
+     - A core reset reset the acknowledge flop, so an access in flight looked
+       complete with OKAY although it was not performed.
+     - medium
+     - Completion also needs the core to be out of reset as the reset
+       synchronizer shows it, ahead of the two further flops.
+     - ``tb_control`` (core reset during an access)
+   * - CR-3
+     - The counter balance failed after a clear in mid-event and after a
+       counter saturated.
+     - low
+     - The balance is stated for runs with no clear during an event and no
+       saturated counter.
+     - every top-level test
+   * - CR-4
+     - The drop rule claimed independence from event contents, but drops
+       depend on the lengths of earlier events.
+     - low
+     - Restated: drops depend on the consumer and on earlier events' lengths,
+       never on the event's own contents.
+     - ``tb_egress``, ``mixed`` with stalls
+   * - CR-5
+     - A slot freed in the claim cycle and a previous event ending at cycle
+       210 to 212 had no stated outcome.
+     - low
+     - A slot freed in cycle ``t`` is claimable from ``t + 1``. The first
+       beat comes at the later of cycle 213 and the cycle after the previous
+       event's last beat.
+     - ``tb_egress``, ``mixed`` with stalls
