@@ -244,3 +244,8 @@ Accuracy
      - 0.0010
    * - total against the 0.01 target
      - 0.0083
+
+Because deltas of 256 or more are rejected, ``dr2`` is at most 130050, so the
+smallest sum the block can form is about 2^-5.3 GeV^2. The lower end of the
+2^-8 to 2^40 GeV^2 range is therefore reached only by the logarithm step, and
+the accuracy measurement checks that step alone down to 2^-8.

@@ -466,7 +466,9 @@ read as zero and ignore writes. Staged registers read back the staged value.
 
 The ``STAT`` registers of every region and ``STAT_EVENT`` are updated together,
 190 cycles after the cycle 0 of each event, and hold the statistics that
-weighted that event.
+weighted that event. They read as zero until the first event's statistics are
+stored. Regions above ``region_last`` hold no entries, so they show a total of
+zero, the fallback flag and the fallback median.
 
 An access is refused with PSLVERR in these cases, and then a write changes
 nothing and a read returns zero:
@@ -475,8 +477,9 @@ nothing and a read returns zero:
 - a write has ``pstrb`` other than 0xF;
 - a write to a read-only register;
 - a read of ``CONTROL``;
-- a write to a staged register while an apply is pending;
-- a write to ``WINDOW`` of 0 or more than 64;
+- a write to a staged register while an apply is pending (``CONTROL`` is not
+  staged, so a ``clear`` alone is accepted);
+- a write to ``WINDOW`` whose bits 6:0 are 0 or more than 64;
 - a write to ``CONTROL`` with ``apply`` set while an apply is pending, or
   while the staged ``CDF_SELECT`` names a bank that is not valid (the whole
   write is refused, ``clear`` included);
@@ -589,7 +592,9 @@ plus 16 ``clk`` cycles after ``rst_n`` rises. The first access after that is
 performed normally.
 
 An APB reset alone abandons the access in flight on the APB side and leaves the
-datapath, the configuration and the tables untouched. An access that had
+datapath, the configuration and the tables untouched. An access started after
+the APB reset ends is performed normally, and ``pready`` may stay low for a few
+cycles of both clocks while the two halves of the bridge agree on their state. An access that had
 already reached the core is performed exactly once. No access is ever
 performed twice or without a request, and an access started after the APB
 reset ends is never answered with the result of an earlier one.
