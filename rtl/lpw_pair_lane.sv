@@ -1,0 +1,45 @@
+module lpw_pair_lane
+  import lpw_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       target_update,
+    input  target_t                    target_next,
+    input  target_t [RefsPerCycle-1:0] points,
+    input  term_t   [RefsPerCycle-1:0] pt_sq,
+    input  logic    [    Dr2Width-1:0] r0_sq,
+    input  logic    [    Dr2Width-1:0] rmin_sq,
+    output term_t   [RefsPerCycle-1:0] terms
+);
+
+  target_t target;
+
+  always_ff @(posedge clk) begin
+    if (target_update) begin
+      target <= target_next;
+    end
+  end
+
+  for (genvar stream = 0; stream < RefsPerCycle; stream++) begin : g_stream
+    logic [Dr2Width-1:0] dr2;
+    logic keep;
+
+    lpw_pair_pipe u_pair (
+        .clk(clk),
+        .target(target),
+        .reference(points[stream]),
+        .r0_sq(r0_sq),
+        .rmin_sq(rmin_sq),
+        .dr2(dr2),
+        .keep(keep)
+    );
+
+    lpw_recip_term u_term (
+        .clk  (clk),
+        .dr2  (dr2),
+        .keep (keep),
+        .pt_sq(pt_sq[stream]),
+        .term (terms[stream])
+    );
+  end
+
+endmodule
