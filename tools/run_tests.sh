@@ -1,0 +1,182 @@
+#!/usr/bin/env bash
+# usage: tools/run_tests.sh poppy|verilator all|unit|top OUTDIR
+# environment: JOBS, UNIT_SEEDS, TEST_TIMEOUT, COVERAGE, KNOWN_FAILURES
+set -u
+
+sim=$1
+scope=$2
+out=$3
+jobs=${JOBS:-$(nproc)}
+seeds=${UNIT_SEEDS:-1 2 3}
+limit=${TEST_TIMEOUT:-900}
+known_file=${KNOWN_FAILURES:-dv/known_failures.txt}
+coverage=${COVERAGE:-0}
+
+case $sim in
+  poppy | verilator) ;;
+  *)
+    echo "unknown simulator '$sim'" >&2
+    exit 2
+    ;;
+esac
+command -v "$sim" >/dev/null || {
+  echo "simulator '$sim' not found on PATH" >&2
+  exit 2
+}
+
+mkdir -p "$out"
+plan=$out/plan.txt
+: >"$plan"
+problems=0
+
+# one row a test: name, build key, top, dut, seed, file lists, plusargs
+if [[ $scope == all || $scope == unit ]]; then
+  found=0
+  for list in dv/unit/*/tb.f; do
+    [[ -f $list ]] || continue
+    unit=$(basename "$(dirname "$list")")
+    dut=lpw_$unit
+    [[ -f dv/unit/$unit/dut ]] && dut=$(tr -d ' \n' <"dv/unit/$unit/dut")
+    for seed in $seeds; do
+      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "unit.$unit.$seed" "unit.$unit" "tb_$unit" "$dut" "$seed" \
+        "-f $list" "+seed=$seed" >>"$plan"
+      found=$((found + 1))
+    done
+  done
+  if ((found == 0)); then
+    echo "no unit tests found (dv/unit/*/tb.f)"
+    problems=$((problems + 1))
+  fi
+fi
+
+if [[ $scope == all || $scope == top ]]; then
+  if [[ -f dv/tb/tests.txt && -f dv/tb/tb.f ]]; then
+    found=0
+    while read -r name case_name seed rest; do
+      [[ -z ${name:-} || $name == \#* ]] && continue
+      if [[ -z ${seed:-} ]]; then
+        echo "dv/tb/tests.txt: test '$name' has no case or seed"
+        problems=$((problems + 1))
+        continue
+      fi
+      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$name" top tb_top lpw_top "$seed" \
+        "-f rtl/lpw_sim.f -f dv/tb/tb.f" "+case=dv/tests/cases/$case_name +seed=$seed ${rest:-}" >>"$plan"
+      found=$((found + 1))
+    done <dv/tb/tests.txt
+    if ((found == 0)); then
+      echo "no top-level tests in dv/tb/tests.txt"
+      problems=$((problems + 1))
+    fi
+  else
+    echo "no top-level tests (dv/tb/tests.txt or dv/tb/tb.f missing)"
+    problems=$((problems + 1))
+  fi
+fi
+
+build_one() {
+  local key=$1 top=$2 lists=$3
+  local dir=$out/obj/$key
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  local extra=()
+  [[ $coverage == 1 ]] && extra=(--coverage-line --coverage-user)
+  # shellcheck disable=SC2086
+  if timeout "$limit" verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique -O2 --build-jobs 2 "${extra[@]}" \
+    -Mdir "$dir" --top-module "$top" $lists >"$dir/build.log" 2>&1; then
+    echo ok >"$dir/status"
+  else
+    echo failed >"$dir/status"
+  fi
+}
+
+run_one() {
+  local name=$1 key=$2 top=$3 dut=$4 seed=$5 lists=$6 plusargs=$7
+  local dir=$out/$name
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  local log=$dir/sim.log
+  local rc
+  if [[ $sim == poppy ]]; then
+    local random_init=()
+    if grep -qsE "^[[:space:]]*module[[:space:]]+$dut\b" rtl/*.sv rtl/macros/*.sv dv/unit/*/*.sv; then
+      random_init=("--two-state=random:$seed" --two-state-module "$dut")
+    else
+      echo "module $dut not found, so the test starts without a random state" >"$dir/note"
+    fi
+    # shellcheck disable=SC2086
+    timeout --kill-after=10 "$limit" poppy sim $lists --top "$top" --seed "$seed" "${random_init[@]}" \
+      $plusargs >"$log" 2>&1
+    rc=$?
+  else
+    if [[ $(cat "$out/obj/$key/status" 2>/dev/null) != ok ]]; then
+      echo "fail build" >"$dir/result"
+      return
+    fi
+    local cover=()
+    [[ $coverage == 1 ]] && cover=("+verilator+coverage+file+$dir/coverage.dat")
+    # shellcheck disable=SC2086
+    timeout --kill-after=10 "$limit" "$out/obj/$key/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+      "${cover[@]}" $plusargs >"$log" 2>&1
+    rc=$?
+  fi
+
+  local summary
+  summary=$(grep -E "^tb_[A-Za-z0-9_]+: [0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)
+  if ((rc == 124 || rc == 137)); then
+    echo "fail timeout after ${limit}s" >"$dir/result"
+  elif ((rc != 0)); then
+    echo "fail exit $rc" >"$dir/result"
+  elif [[ $sim == verilator ]] && grep -q '^%Error' "$log"; then
+    echo "fail error in log" >"$dir/result"
+  elif [[ -z $summary ]]; then
+    echo "fail no summary line '$top: N passed, 0 failed'" >"$dir/result"
+  elif [[ ! $summary =~ ^$top:\ ([0-9]+)\ passed,\ 0\ failed ]]; then
+    echo "fail $summary" >"$dir/result"
+  elif ((BASH_REMATCH[1] == 0)); then
+    echo "fail no checks passed" >"$dir/result"
+  else
+    echo pass >"$dir/result"
+  fi
+}
+
+export -f build_one run_one
+export sim out limit coverage
+
+if [[ $sim == verilator && -s $plan ]]; then
+  cut -f2,3,6 "$plan" | sort -u | tr '\t' '\n' |
+    xargs -d '\n' -n 3 -P "$(((jobs + 1) / 2))" bash -c 'build_one "$@"' _
+fi
+
+if [[ -s $plan ]]; then
+  tr '\t' '\n' <"$plan" | xargs -d '\n' -n 7 -P "$jobs" bash -c 'run_one "$@"' _
+fi
+
+# summary
+passed=0
+failed=0
+known=0
+while IFS=$'\t' read -r name _; do
+  result=$(cat "$out/$name/result" 2>/dev/null || echo "fail no result")
+  reason=$(awk -v test="$name" '$1 == test { $1 = ""; sub(/^ /, ""); print; exit }' "$known_file" 2>/dev/null)
+  if [[ $result == pass ]]; then
+    passed=$((passed + 1))
+    if [[ -n $reason ]]; then
+      echo "pass  $name (listed as a known failure)"
+    else
+      echo "pass  $name"
+    fi
+  elif [[ -n $reason ]]; then
+    known=$((known + 1))
+    echo "known $name: ${result#fail } ($reason)"
+  else
+    failed=$((failed + 1))
+    echo "fail  $name: ${result#fail } (log $out/$name/sim.log)"
+  fi
+  [[ -f $out/$name/note ]] && echo "note  $name: $(cat "$out/$name/note")"
+done <"$plan"
+
+failed=$((failed + problems))
+((known > 0)) && echo "$known known failures"
+echo "$passed passed, $failed failed"
+((failed == 0))

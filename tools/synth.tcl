@@ -1,0 +1,93 @@
+# gatesyn synthesis of lpw_top; settings come from the environment (tools/tools.mk)
+
+proc env_or {name default} {
+  if {[info exists ::env($name)] && $::env($name) ne ""} {
+    return $::env($name)
+  }
+  return $default
+}
+
+# file list words, nested -f lists read from the current folder
+proc read_file_list {path} {
+  set words {}
+  set channel [open $path r]
+  set text [read $channel]
+  close $channel
+  regsub -all -line {//.*$} $text {} text
+  regsub -all -line {#.*$} $text {} text
+  set tokens [regexp -all -inline {\S+} $text]
+  for {set i 0} {$i < [llength $tokens]} {incr i} {
+    set token [lindex $tokens $i]
+    if {$token eq "-f"} {
+      incr i
+      lappend words {*}[read_file_list [lindex $tokens $i]]
+    } elseif {[string match +incdir+* $token]} {
+      lappend ::include_dirs {*}[lrange [split $token +] 2 end]
+    } else {
+      lappend words $token
+    }
+  }
+  return $words
+}
+
+set top [env_or SYN_TOP lpw_top]
+set out_dir [env_or SYN_OUT build/synth]
+set lanes [env_or SYN_LANES ""]
+set include_dirs {}
+set sources [read_file_list $::env(SYN_FILELIST)]
+file mkdir $out_dir
+
+set_thread_count [env_or SYN_THREADS 1]
+
+# standard cells first, they set the units; macros last
+foreach lib $::env(SYN_LIBS) {
+  read_liberty $lib
+}
+set_dont_use [env_or SYN_DONT_USE {}]
+
+# registers keep their polarity so that equivalence checks line up
+set_design_rules -same_polarity
+set resets [env_or SYN_RESETS {}]
+if {$resets ne ""} {
+  set_reset_inputs $resets
+}
+
+set rtl_options [list -top $top]
+if {$lanes ne ""} {
+  lappend rtl_options -parameter LANES=$lanes
+}
+foreach dir $include_dirs {
+  lappend rtl_options -include $dir
+}
+read_rtl {*}$rtl_options {*}$sources
+link_design $top
+
+foreach sdc $::env(SYN_SDC) {
+  read_sdc $sdc
+}
+
+synthesize -effort [env_or SYN_EFFORT medium]
+
+write_netlist $out_dir/$top.v
+
+# reports, split out of the log by tools/tools.mk
+report_results
+puts "== paths"
+report_checks -path_count 20
+puts "== end"
+puts "== cells"
+report_cell_usage -flat
+puts "== end"
+
+set summary [open $out_dir/summary.txt w]
+puts $summary "top $top"
+puts $summary "lanes $lanes"
+puts $summary "period_ps [env_or SYN_PERIOD_PS unknown]"
+set wns [worst_slack -max]
+if {$wns >= 1e29} {
+  puts $summary "worst_setup_slack_ps untimed"
+} else {
+  puts $summary "worst_setup_slack_ps [format %.1f $wns]"
+}
+puts $summary "total_negative_slack_ps [format %.1f [total_negative_slack -max]]"
+close $summary

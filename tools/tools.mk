@@ -1,0 +1,64 @@
+# command lines of the simulator, synthesis, the router, equivalence and lint
+
+TOOLS_DIR := tools
+
+# default simulator
+SIM ?= poppy
+
+# ASAP7 platform of OpenROAD-flow-scripts, slow corner, regular Vt
+ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB_DIR = $(ASAP7_DIR)/lib/NLDM
+ASAP7_SLOW_LIBS = \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+ASAP7_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# RAM macros are the models in rtl/macros named after a platform macro
+MACRO_MODELS = $(sort $(wildcard rtl/macros/*.sv rtl/macros/*.v))
+MACRO_NAMES = $(basename $(notdir $(MACRO_MODELS)))
+MACRO_LIBS = $(MACRO_NAMES:%=$(ASAP7_LIB_DIR)/%.lib)
+
+# lint, one build of $(1) lanes
+LINT_VERILATOR = verilator --lint-only -Wall --top-module lpw_top -GLANES=$(1) lint/verilator.vlt -f rtl/lpw_sim.f
+LINT_SLANG = slang --quiet --top lpw_top -G LANES=$(1) -Werror --error-limit 0 -f rtl/lpw_sim.f
+
+# elaboration check of the product build
+ELAB = gatesyn lint --top lpw_top -G LANES=$(LANES) --rules chip --no-latches --portable \
+  $(foreach model,$(MACRO_MODELS),--ours $(model)) -f rtl/lpw.f
+
+# simulation of every test, $(1) the scope (all, unit or top)
+RUN_TESTS = SIM=$(SIM) JOBS=$(JOBS) tools/run_tests.sh $(SIM) $(1) $(BUILD)/test/$(SIM)
+
+RTL_LIST ?= rtl/lpw.f
+
+# synthesis of $(1) lanes into folder $(2), reports and summary.txt there
+define SYNTHESIS
+	@test -n "$(FLOW_HOME)" -a -d "$(ASAP7_DIR)" || { echo "FLOW_HOME must name OpenROAD-flow-scripts' flow folder"; exit 1; }
+	@for lib in $(MACRO_LIBS); do test -f $$lib || { echo "no Liberty file $$lib for macro model"; exit 1; }; done
+	@mkdir -p $(2)
+	set -o pipefail; SYN_TOP=lpw_top SYN_LANES=$(1) SYN_FILELIST=$(RTL_LIST) SYN_SDC="syn/constraints.sdc" \
+	  SYN_OUT=$(2) SYN_LIBS="$(ASAP7_SLOW_LIBS) $(MACRO_LIBS)" SYN_DONT_USE="$(ASAP7_DONT_USE)" \
+	  SYN_RESETS="rst_n presetn" SYN_THREADS=$(JOBS) SYN_PERIOD_PS=1739 SYN_EFFORT=$(SYN_EFFORT) \
+	  gatesyn tools/synth.tcl 2>&1 | tee $(2)/synth.log
+	@if grep -q 'SDC-002' $(2)/synth.log; then echo "constraint not applied:"; grep 'SDC-002' $(2)/synth.log; exit 1; fi
+	@awk '/^cells [0-9]+$$/ { print "cells " $$2 } /^registers [0-9]+$$/ { print "registers " $$2 } \
+	  /^area [0-9.]+$$/ { print "area_um2 " $$2 }' $(2)/synth.log >> $(2)/summary.txt
+	@grep -q '^cells ' $(2)/summary.txt || { echo "no cell count in $(2)/synth.log"; exit 1; }
+	@awk '/^== paths$$/ { on = 1; next } /^== end$$/ { on = 0 } on' $(2)/synth.log > $(2)/paths.rpt
+	@awk '/^== cells$$/ { on = 1; next } /^== end$$/ { on = 0 } on' $(2)/synth.log > $(2)/cells.rpt
+endef
+SYN_EFFORT ?= medium
+
+# layout through OpenROAD-flow-scripts with the router as its OpenROAD
+PNR_WORK = $(abspath $(BUILD)/pnr)
+PNR_RESULTS = $(PNR_WORK)/results/asap7/lpw_top/base
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+  WORK_HOME=$(PNR_WORK) OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(JOBS) \
+  SYNTH_NETLIST_FILES=$(PNR_RESULTS)/1_2_yosys.v \
+  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
+
+# programs that CI needs on PATH
+CI_TOOLS = verilator slang gatesyn poppy
