@@ -581,8 +581,9 @@ output event in progress is cut off without ``tlast``. The histograms and their
 history, the counters, the sequence number, the configuration (staged and
 active) and both CDF banks return to their reset values, and no apply is
 pending. ``s_axis_tready`` and ``m_axis_tvalid`` are low from the assertion
-of ``rst_n`` until the core has left reset, and the first beat accepted after
-it starts a new event. Because ``rst_n`` is ARESETn of both streams, the
+of ``rst_n`` until the core has left reset, ``s_axis_tready`` rises at most 16
+``clk`` cycles after ``rst_n`` rises, and the first beat accepted after it
+starts a new event. Because ``rst_n`` is ARESETn of both streams, the
 upstream link and the consumer reset with the core. While the core is in
 reset, the APB side answers every access itself with PSLVERR, and an access
 in flight when the core reset asserts also completes with PSLVERR and is not
@@ -593,8 +594,10 @@ performed normally.
 
 An APB reset alone abandons the access in flight on the APB side and leaves the
 datapath, the configuration and the tables untouched. An access started after
-the APB reset ends is performed normally, and ``pready`` may stay low for a few
-cycles of both clocks while the two halves of the bridge agree on their state. An access that had
+the APB reset ends is performed normally. Until the two halves of the bridge
+agree on their state again, which takes at most 16 ``pclk`` plus 16 ``clk``
+cycles after ``presetn`` rises, an access is either held with ``pready`` low
+or answered with PSLVERR and not performed. An access that had
 already reached the core is performed exactly once. No access is ever
 performed twice or without a request, and an access started after the APB
 reset ends is never answered with the result of an earlier one.
