@@ -1,0 +1,3 @@
+rtl/lpw_pkg.sv
+rtl/lpw_egress.sv
+dv/unit/egress/tb_egress.sv

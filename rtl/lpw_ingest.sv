@@ -1,0 +1,552 @@
+module lpw_ingest
+  import lpw_pkg::*;
+#(
+    parameter int unsigned LANES = 64
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                 s_axis_tvalid,
+    output logic                 s_axis_tready,
+    input  logic [BeatWidth-1:0] s_axis_tdata,
+    input  logic                 s_axis_tlast,
+
+    input  cfg_t                cfg_next,
+    output logic                event_start,
+    output logic [SeqWidth-1:0] event_seq,
+
+    output ingest_count_t count,
+
+    output logic                         ctx_valid,
+    output ctx_t                         ctx,
+    output logic                         target_load,
+    output logic                         target_phase,
+    output target_t [         LANES-1:0] targets,
+    output logic                         ref_valid,
+    output logic                         ref_phase,
+    output ref_t    [  RefsPerCycle-1:0] refs,
+    output logic                         copy_valid,
+    output logic                         copy_phase,
+    output logic    [CopyGroupWidth-1:0] copy_group,
+    output copy_t   [     CopyWidth-1:0] copies
+);
+
+  localparam int unsigned Buffers = 2;
+  localparam int unsigned AgeWidth = 7;
+  localparam logic [AgeWidth-1:0] AgeMax = '1;
+  localparam int unsigned SwapDelay = TimeSwap - TimeClose;
+  localparam int unsigned RefCycles = LANES / RefsPerCycle;
+  localparam int unsigned CopyCycles = LANES / CopyWidth;
+  localparam int unsigned ReadTimeWidth = 7;
+  localparam int unsigned NeutralStart = TimeNeutralLoad - TimeSwap;
+  localparam int unsigned CopyChargedStart = TimeCopyCharged - TimeSwap;
+  localparam int unsigned CopyNeutralStart = TimeCopyNeutral - TimeSwap;
+  localparam int unsigned ReadLast = CopyNeutralStart + MaxLanes / CopyWidth - 1;
+  localparam int unsigned ProductWidth = 2 * PtWidth;
+  localparam int unsigned ProductIndexWidth = $clog2(ProductWidth);
+  localparam int unsigned HalfWidth = PtWidth / 2;
+
+  typedef enum logic [1:0] {
+    StateIdle,
+    StateOpen,
+    StateDiscard
+  } state_e;
+
+  // per-word pipeline records
+  typedef struct packed {
+    logic write;
+    logic charged;
+    logic [SlotWidth-1:0] slot;
+    logic [RegionWidth-1:0] region;
+    cand_t word;
+  } store_req_t;
+
+  state_e state;
+  logic running;
+  logic [AgeWidth-1:0] slot_age;
+  logic fill_buffer;
+  logic [SeqWidth-1:0] next_seq;
+  logic accept;
+  logic first_beat;
+  logic close_at_limit;
+
+  // per-buffer event context
+  cfg_t [Buffers-1:0] meta_cfg;
+  logic [Buffers-1:0][SeqWidth-1:0] meta_seq;
+  logic [Buffers-1:0] meta_truncated;
+  logic [Buffers-1:0] meta_overlong;
+  logic [Buffers-1:0][CountWidth-1:0] meta_charged;
+  logic [Buffers-1:0][CountWidth-1:0] meta_neutral;
+
+  // input register
+  logic in_store;
+  logic in_discard;
+  logic in_buffer;
+  logic [BeatWidth-1:0] in_data;
+
+  // classify
+  cand_t [WordsPerBeat-1:0] in_word;
+  logic [WordsPerBeat-1:0] word_present;
+  logic [WordsPerBeat-1:0] word_charged;
+  logic [WordsPerBeat-1:0] word_neutral;
+  logic [WordsPerBeat-1:0] word_phi_ok;
+  logic [WordsPerBeat-1:0][RegionWidth-1:0] word_region;
+  store_req_t [WordsPerBeat-1:0] class_req;
+  logic [CountWidth-1:0] charged_fill;
+  logic [CountWidth-1:0] neutral_fill;
+  logic truncated_now;
+  ingest_count_t count_next;
+
+  // pt squared
+  logic class_buffer;
+  store_req_t [WordsPerBeat-1:0] square_req;
+  logic [WordsPerBeat-1:0][PtWidth-1:0] square_high;
+  logic [WordsPerBeat-1:0][PtWidth-1:0] square_cross;
+  logic [WordsPerBeat-1:0][PtWidth-1:0] square_low;
+  logic [WordsPerBeat-1:0][ProductWidth-1:0] write_product;
+  logic write_buffer;
+  store_req_t [WordsPerBeat-1:0] write_req;
+  term_t [WordsPerBeat-1:0] write_term;
+
+  // event store
+  cand_t [Buffers-1:0][LANES-1:0] charged_word;
+  logic [Buffers-1:0][LANES-1:0][RegionWidth-1:0] charged_region;
+  term_t [Buffers-1:0][LANES-1:0] charged_pt_sq;
+  cand_t [Buffers-1:0][LANES-1:0] neutral_word;
+  logic [Buffers-1:0][LANES-1:0][RegionWidth-1:0] neutral_region;
+  logic [Buffers-1:0][LANES-1:0] charged_write;
+  logic [Buffers-1:0][LANES-1:0] neutral_write;
+  logic [Buffers-1:0][LANES-1:0] charged_select;
+  logic [Buffers-1:0][LANES-1:0] neutral_select;
+
+  // read side
+  logic [SwapDelay-2:0] swap_pipe;
+  logic [SwapDelay-2:0] swap_buffer;
+  logic read_active;
+  logic read_buffer;
+  logic [ReadTimeWidth-1:0] read_time;
+  logic [LANES-1:0] charged_occupied;
+  logic [LANES-1:0] neutral_occupied;
+  logic ref_charged;
+  logic ref_neutral;
+  logic copy_charged;
+  logic copy_neutral;
+  logic [ReadTimeWidth-1:0] ref_index;
+  logic [ReadTimeWidth-1:0] copy_index;
+
+  // accept and pacing
+  assign s_axis_tready = running && ((state != StateIdle) || (slot_age >= AgeWidth'(SlotCycles)));
+  assign accept = s_axis_tvalid && s_axis_tready;
+  assign first_beat = accept && (state == StateIdle);
+  assign close_at_limit = (state == StateOpen) && (slot_age == AgeWidth'(TimeClose)) &&
+      !(accept && s_axis_tlast);
+
+  assign event_start = first_beat;
+  assign event_seq = next_seq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+      state <= StateIdle;
+      slot_age <= AgeMax;
+      fill_buffer <= 1'b1;
+      next_seq <= '0;
+    end else begin
+      running <= 1'b1;
+
+      if (first_beat) begin
+        slot_age <= AgeWidth'(1);
+        fill_buffer <= !fill_buffer;
+        next_seq <= next_seq + 1'b1;
+      end else if (slot_age != AgeMax) begin
+        slot_age <= slot_age + 1'b1;
+      end
+
+      case (state)
+        StateIdle: begin
+          if (first_beat) begin
+            state <= s_axis_tlast ? StateIdle : StateOpen;
+          end
+        end
+        StateOpen: begin
+          if (accept && s_axis_tlast) begin
+            state <= StateIdle;
+          end else if (close_at_limit) begin
+            state <= StateDiscard;
+          end
+        end
+        StateDiscard: begin
+          if (accept && s_axis_tlast) begin
+            state <= StateIdle;
+          end
+        end
+        default: state <= StateIdle;
+      endcase
+    end
+  end
+
+  // input register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_store   <= 1'b0;
+      in_discard <= 1'b0;
+      in_buffer  <= 1'b0;
+    end else begin
+      in_store   <= accept && (state != StateDiscard);
+      in_discard <= accept && (state == StateDiscard);
+      in_buffer  <= first_beat ? !fill_buffer : fill_buffer;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      in_data <= s_axis_tdata;
+    end
+  end
+
+  // event context
+  always_ff @(posedge clk) begin
+    if (first_beat) begin
+      meta_cfg[!fill_buffer] <= cfg_next;
+      meta_seq[!fill_buffer] <= next_seq;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_truncated <= '0;
+      meta_overlong  <= '0;
+      meta_charged   <= '0;
+      meta_neutral   <= '0;
+    end else begin
+      if (in_store) begin
+        meta_charged[in_buffer] <= charged_fill;
+        meta_neutral[in_buffer] <= neutral_fill;
+        if (truncated_now) begin
+          meta_truncated[in_buffer] <= 1'b1;
+        end
+      end
+      if (close_at_limit) begin
+        meta_overlong[fill_buffer] <= 1'b1;
+      end
+      if (first_beat) begin
+        meta_truncated[!fill_buffer] <= 1'b0;
+        meta_overlong[!fill_buffer]  <= 1'b0;
+        meta_charged[!fill_buffer]   <= '0;
+        meta_neutral[!fill_buffer]   <= '0;
+      end
+    end
+  end
+
+  // classify
+  assign in_word = in_data;
+
+  for (genvar w = 0; w < WordsPerBeat; w++) begin : g_word
+    lpw_ingest_word u_word (
+        .pt(in_word[w].pt),
+        .eta(in_word[w].eta),
+        .phi(in_word[w].phi),
+        .ptype(in_word[w].ptype),
+        .region_last(meta_cfg[in_buffer].region_last),
+        .eta_bound(meta_cfg[in_buffer].eta_bound),
+        .present(word_present[w]),
+        .charged(word_charged[w]),
+        .neutral(word_neutral[w]),
+        .phi_ok(word_phi_ok[w]),
+        .region(word_region[w])
+    );
+  end
+
+  // slot assignment and counts, lower word first
+  always_comb begin
+    charged_fill = meta_charged[in_buffer];
+    neutral_fill = meta_neutral[in_buffer];
+    truncated_now = 1'b0;
+    count_next = '0;
+    class_req = '0;
+
+    for (int w = 0; w < WordsPerBeat; w++) begin
+      class_req[w].charged = word_charged[w];
+      class_req[w].region = word_region[w];
+      class_req[w].word = in_word[w];
+
+      if (in_discard && word_present[w]) begin
+        if (word_charged[w]) begin
+          count_next.charged_in = count_next.charged_in + 1'b1;
+          count_next.charged_discard = count_next.charged_discard + 1'b1;
+        end else if (word_neutral[w]) begin
+          count_next.neutral_in = count_next.neutral_in + 1'b1;
+          count_next.neutral_discard = count_next.neutral_discard + 1'b1;
+        end else begin
+          count_next.bad_type = count_next.bad_type + 1'b1;
+        end
+      end
+
+      if (in_store && word_present[w]) begin
+        if (word_charged[w]) begin
+          count_next.charged_in = count_next.charged_in + 1'b1;
+          if (!word_phi_ok[w]) begin
+            count_next.charged_bad_phi = count_next.charged_bad_phi + 1'b1;
+          end else if (charged_fill == CountWidth'(LANES)) begin
+            count_next.charged_truncated = count_next.charged_truncated + 1'b1;
+            truncated_now = 1'b1;
+          end else begin
+            class_req[w].write = 1'b1;
+            class_req[w].slot = SlotWidth'(charged_fill);
+            charged_fill = charged_fill + 1'b1;
+          end
+        end else if (word_neutral[w]) begin
+          count_next.neutral_in = count_next.neutral_in + 1'b1;
+          if (!word_phi_ok[w]) begin
+            count_next.neutral_bad_phi = count_next.neutral_bad_phi + 1'b1;
+          end else if (neutral_fill == CountWidth'(LANES)) begin
+            count_next.neutral_truncated = count_next.neutral_truncated + 1'b1;
+            truncated_now = 1'b1;
+          end else begin
+            class_req[w].write = 1'b1;
+            class_req[w].slot = SlotWidth'(neutral_fill);
+            neutral_fill = neutral_fill + 1'b1;
+          end
+        end else begin
+          count_next.bad_type = count_next.bad_type + 1'b1;
+        end
+      end
+    end
+
+    count_next.event_in = first_beat;
+    count_next.event_overlong = close_at_limit;
+    count_next.event_truncated = in_store && truncated_now && !meta_truncated[in_buffer];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count <= '0;
+      class_buffer <= 1'b0;
+      square_req <= '0;
+    end else begin
+      count <= count_next;
+      class_buffer <= in_buffer;
+      square_req <= class_req;
+    end
+  end
+
+  // pt squared from three 8 by 8 products, summed in the next stage and normalized at the store
+  for (genvar w = 0; w < WordsPerBeat; w++) begin : g_square
+    always_ff @(posedge clk) begin
+      square_high[w]  <= in_word[w].pt[PtWidth-1:HalfWidth] * in_word[w].pt[PtWidth-1:HalfWidth];
+      square_cross[w] <= in_word[w].pt[PtWidth-1:HalfWidth] * in_word[w].pt[HalfWidth-1:0];
+      square_low[w]   <= in_word[w].pt[HalfWidth-1:0] * in_word[w].pt[HalfWidth-1:0];
+    end
+
+    always_ff @(posedge clk) begin
+      write_product[w] <= (ProductWidth'(square_high[w]) << PtWidth) +
+          (ProductWidth'(square_cross[w]) << (HalfWidth + 1)) + ProductWidth'(square_low[w]);
+    end
+
+    lpw_ingest_pt_sq #(
+        .ProductWidth(ProductWidth),
+        .ProductIndexWidth(ProductIndexWidth)
+    ) u_pt_sq (
+        .product(write_product[w]),
+        .pt_sq  (write_term[w])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_buffer <= 1'b0;
+      write_req <= '0;
+    end else begin
+      write_buffer <= class_buffer;
+      write_req <= square_req;
+    end
+  end
+
+  // event store, one enable per slot so that it stays in flops
+  always_comb begin
+    for (int b = 0; b < Buffers; b++) begin
+      for (int i = 0; i < LANES; i++) begin
+        charged_select[b][i] = 1'b0;
+        neutral_select[b][i] = 1'b0;
+        charged_write[b][i]  = 1'b0;
+        neutral_write[b][i]  = 1'b0;
+        for (int w = 0; w < WordsPerBeat; w++) begin
+          if (write_req[w].write && (write_buffer == 1'(b)) && (write_req[w].slot == SlotWidth'(i))) begin
+            if (write_req[w].charged) begin
+              charged_write[b][i]  = 1'b1;
+              charged_select[b][i] = 1'(w);
+            end else begin
+              neutral_write[b][i]  = 1'b1;
+              neutral_select[b][i] = 1'(w);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < Buffers; b++) begin : g_buffer
+    for (genvar i = 0; i < LANES; i++) begin : g_slot
+      always_ff @(posedge clk) begin
+        if (charged_write[b][i]) begin
+          charged_word[b][i]   <= write_req[charged_select[b][i]].word;
+          charged_region[b][i] <= write_req[charged_select[b][i]].region;
+          charged_pt_sq[b][i]  <= write_term[charged_select[b][i]];
+        end
+        if (neutral_write[b][i]) begin
+          neutral_word[b][i]   <= write_req[neutral_select[b][i]].word;
+          neutral_region[b][i] <= write_req[neutral_select[b][i]].region;
+        end
+      end
+    end
+  end
+
+  // swap at cycle 89, counted from the event's cycle 85
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swap_pipe   <= '0;
+      swap_buffer <= '0;
+      read_active <= 1'b0;
+      read_buffer <= 1'b0;
+      read_time   <= '0;
+    end else begin
+      swap_pipe   <= {swap_pipe[SwapDelay-3:0], slot_age == AgeWidth'(TimeClose)};
+      swap_buffer <= {swap_buffer[SwapDelay-3:0], fill_buffer};
+      if (swap_pipe[SwapDelay-2]) begin
+        read_active <= 1'b1;
+        read_buffer <= swap_buffer[SwapDelay-2];
+        read_time   <= '0;
+      end else if (read_active) begin
+        read_time <= read_time + 1'b1;
+        if (read_time == ReadTimeWidth'(ReadLast)) begin
+          read_active <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // read-side strobes
+  always_comb begin
+    ref_charged = read_active && (read_time < ReadTimeWidth'(RefCycles));
+    ref_neutral = read_active && (read_time >= ReadTimeWidth'(NeutralStart)) &&
+        (read_time < ReadTimeWidth'(NeutralStart + RefCycles));
+    copy_charged = read_active && (read_time >= ReadTimeWidth'(CopyChargedStart)) &&
+        (read_time < ReadTimeWidth'(CopyChargedStart + CopyCycles));
+    copy_neutral = read_active && (read_time >= ReadTimeWidth'(CopyNeutralStart)) &&
+        (read_time < ReadTimeWidth'(CopyNeutralStart + CopyCycles));
+    ref_index = ref_neutral ? read_time - ReadTimeWidth'(NeutralStart) : read_time;
+    copy_index = copy_neutral ? read_time - ReadTimeWidth'(CopyNeutralStart) :
+        read_time - ReadTimeWidth'(CopyChargedStart);
+  end
+
+  assign ctx_valid = read_active && (read_time == '0);
+  assign target_load = read_active && ((read_time == '0) || (read_time == ReadTimeWidth'(NeutralStart)));
+  assign target_phase = read_time != '0;
+  assign ref_valid = ref_charged || ref_neutral;
+  assign ref_phase = ref_neutral;
+  assign copy_valid = copy_charged || copy_neutral;
+  assign copy_phase = copy_neutral;
+  assign copy_group = CopyGroupWidth'(copy_index);
+
+  always_comb begin
+    ctx.cfg = meta_cfg[read_buffer];
+    ctx.seq = meta_seq[read_buffer];
+    ctx.truncated = meta_truncated[read_buffer];
+    ctx.overlong = meta_overlong[read_buffer];
+    ctx.charged_count = meta_charged[read_buffer];
+    ctx.neutral_count = meta_neutral[read_buffer];
+  end
+
+  for (genvar i = 0; i < LANES; i++) begin : g_occupied
+    assign charged_occupied[i] = CountWidth'(i) < meta_charged[read_buffer];
+    assign neutral_occupied[i] = CountWidth'(i) < meta_neutral[read_buffer];
+  end
+
+  // targets, refs and copies read straight from the store flops
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      if (target_phase) begin
+        targets[i].valid = neutral_occupied[i];
+        targets[i].eta   = neutral_word[read_buffer][i].eta;
+        targets[i].phi   = neutral_word[read_buffer][i].phi;
+      end else begin
+        targets[i].valid = charged_occupied[i];
+        targets[i].eta   = charged_word[read_buffer][i].eta;
+        targets[i].phi   = charged_word[read_buffer][i].phi;
+      end
+      if (!targets[i].valid) begin
+        targets[i].eta = '0;
+        targets[i].phi = '0;
+      end
+    end
+
+    for (int r = 0; r < RefsPerCycle; r++) begin
+      refs[r] = '0;
+      for (int i = 0; i < LANES; i++) begin
+        if (i == RefsPerCycle * int'(ref_index) + r) begin
+          refs[r].valid = charged_occupied[i] && charged_word[read_buffer][i].pv;
+          refs[r].eta   = charged_word[read_buffer][i].eta;
+          refs[r].phi   = charged_word[read_buffer][i].phi;
+          refs[r].pt_sq = charged_pt_sq[read_buffer][i];
+        end
+      end
+      if (!refs[r].valid) begin
+        refs[r] = '0;
+      end
+    end
+
+    for (int k = 0; k < CopyWidth; k++) begin
+      copies[k] = '0;
+      for (int i = 0; i < LANES; i++) begin
+        if (i == CopyWidth * int'(copy_index) + k) begin
+          if (copy_neutral) begin
+            copies[k].valid  = neutral_occupied[i];
+            copies[k].region = neutral_region[read_buffer][i];
+            copies[k].word   = neutral_word[read_buffer][i];
+          end else begin
+            copies[k].valid  = charged_occupied[i];
+            copies[k].region = charged_region[read_buffer][i];
+            copies[k].word   = charged_word[read_buffer][i];
+          end
+        end
+      end
+      if (!copies[k].valid) begin
+        copies[k] = '0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (LANES >= 8 && LANES <= MaxLanes && LANES % 8 == 0)
+    else $fatal(1, "lpw_ingest: LANES must be a multiple of 8 up to %0d", MaxLanes);
+  end
+
+  // stream handshake and pacing
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_tready && state == StateIdle |-> slot_age >= AgeWidth'(SlotCycles));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      event_start |-> state == StateIdle && s_axis_tready && s_axis_tvalid);
+  assert property (@(posedge clk) disable iff (!rst_n) close_at_limit |=> state == StateDiscard);
+
+  // fill counts never pass the lane count
+  for (genvar b = 0; b < Buffers; b++) begin : g_count_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        meta_charged[b] <= CountWidth'(LANES) && meta_neutral[b] <= CountWidth'(LANES));
+  end
+
+  // a store buffer is never written while its event still reads it
+  for (genvar b = 0; b < Buffers; b++) begin : g_store_check
+    for (genvar i = 0; i < LANES; i++) begin : g_slot_check
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (charged_write[b][i] || neutral_write[b][i]) |-> !(read_active && read_buffer == 1'(b)));
+    end
+  end
+
+  // the swap finds the event's last store write done
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_valid |-> !(write_req[0].write || write_req[1].write) || write_buffer != read_buffer);
+  assert property (@(posedge clk) disable iff (!rst_n) swap_pipe[SwapDelay-2] |-> !read_active);
+`endif
+
+endmodule
