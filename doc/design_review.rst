@@ -218,7 +218,7 @@ was 0.0078, and every intermediate fits its width.
      - A slot freed in the claim cycle and a previous event ending at cycle
        210 to 212 had no stated outcome.
      - low
-     - A slot freed in cycle ``t`` is claimable from ``t + 1``. The first
+     - A slot freed in the claim cycle takes that claim. The first
        beat comes at the later of cycle 213 and the cycle after the previous
        event's last beat.
      - ``tb_egress``, ``mixed`` with stalls

@@ -286,8 +286,8 @@ buffer slot 191 cycles after its cycle 0. A slot stays claimed until the
 event's last beat has been accepted by the consumer. If both slots are claimed
 at the claim, the whole event is dropped: none of its beats appears, the
 events-dropped counter counts it, and its candidates that would have been sent
-are counted as dropped. A slot whose event's last beat is accepted in cycle
-``t`` can be claimed from cycle ``t + 1``. Whether an event is dropped
+are counted as dropped. A slot whose event's last beat is accepted in the cycle
+of a claim is free for that claim. Whether an event is dropped
 therefore depends on the consumer's past ``m_axis_tready`` and on the lengths
 of the earlier events, never on the event's own contents.
 

@@ -1,0 +1,276 @@
+Lithophone-PUPPI verification plan
+==================================
+
+The block is verified at the top level by replaying recorded cases. The
+transaction model (``dv/model``) writes each case as a stimulus file and the
+response it expects, and the testbench ``tb_top`` drives the stimulus into
+``lpw_top`` and scores every output beat, register read and counter against
+it with no tolerance. The model and the testbench are written from the
+interface and arithmetic specifications. Where the testbench needs a rule that
+the stimulus does not carry, such as which events are dropped, it derives it
+from the interface specification and the handshakes it observes.
+
+Every test starts from a random initial state of the block, with assertions
+on, and runs in both simulators. ``make test`` runs the list in
+``dv/tb/tests.txt``. A test passes when the simulator exits with zero and the
+summary line ``tb_top: N passed, 0 failed`` has N above zero.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - component
+     - function
+   * - clocks and resets
+     - ``clk`` at 575 MHz (1.739 ns). ``pclk`` asynchronous, 2.3 ns unless
+       ``+pclk_ps`` sets it, with a random phase. A power-on reset of both
+       domains, then one access in the first ``pclk`` cycle after it.
+   * - upstream link (``tb_upstream``)
+     - Replays the ``E`` and ``B`` records with their idle cycles and holds
+       each beat until ``s_axis_tready``. It resets with the core.
+   * - APB host (``tb_apb_host``)
+     - Performs the ``W`` and ``R`` records in order, with 0 to 3 idle
+       ``pclk`` cycles between accesses and random ``pprot``, and checks
+       ``pslverr`` and ``prdata``. A refused read must return zero. Every
+       access must complete within 2,000 ``pclk`` cycles.
+   * - consumer (``tb_consumer``)
+     - Drives ``m_axis_tready`` from ``+ready``: ``always``,
+       ``random:P`` (ready in P percent of cycles) or ``stall:T:L`` (low
+       for L cycles in every T).
+   * - scoreboard (``tb_scoreboard``)
+     - Input rules, drop prediction, output comparison, latency and rate,
+       and the weight invariants.
+   * - end of test
+     - Reads every counter over APB, prints the measurements and cover
+       counts, and exits through ``$fatal`` if any check failed. A watchdog
+       (``+timeout``, 2,000,000 cycles) fails a test that hangs.
+
+Replay rules
+~~~~~~~~~~~~
+
+The records of ``stim.txt`` are performed in file order by their own
+process. An event waits until every earlier APB record has completed, and an
+APB record waits until every earlier beat has been accepted, so an apply
+written between two events takes effect at the second. A ``D`` record waits
+until every event has left or been dropped and the output has been idle for
+300 cycles. The testbench then reads ``STAT_EVENT`` and the ``STAT`` registers
+of every region in use and compares them with the ``S`` records of the last
+event before the drain.
+
+An ``X`` record asserts its reset once every earlier beat has been accepted
+and every earlier APB access has started. Just before it, the APB host starts
+a read of ``R0_SQ``, so that one access is in flight when the reset asserts.
+After a core reset that access must end with PSLVERR. After an APB reset it
+is abandoned. The reset is released on a falling edge of its clock, and the
+APB host starts a read of ``ID`` in the first ``pclk`` cycle after it. It
+repeats the read until one is performed. Each refused read must have started
+less than 16 ``pclk`` plus 16 ``clk`` cycles after the release, and the
+performed one must return the ID and not the answer of the abandoned read.
+The same bound is applied after an APB reset. Expected output events of the
+epoch that had not fully left are forgotten at a core reset, and expected
+values after it come from the model's next epoch.
+
+Checkers
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - checker
+     - rule
+   * - input pacing
+     - ``s_axis_tready`` is high outside reset except while a first beat
+       waits fewer than 86 cycles after the previous event's cycle 0. A first
+       beat is never accepted earlier, and a held first beat is taken at
+       exactly cycle 86. ``s_axis_tready`` must rise within 16 cycles of the
+       core reset's release.
+   * - input order
+     - Every accepted beat equals the next beat of the stimulus, and a beat
+       that opens an event in the block opens one in the stimulus.
+   * - drop prediction
+     - At cycle 191 of every event the testbench counts the claimed slots.
+       A slot is freed by the handshake of its event's last beat in the
+       same or an earlier cycle. With two claimed, the event must be missing from the
+       output, and its counts move from the sent to the dropped counters.
+       With the consumer always ready, no event may be dropped.
+   * - output compare
+     - Every beat of every kept event, in sequence order: ``tdata``,
+       ``tlast`` and ``m_axis_tuser``, and the number of beats.
+   * - output stream
+     - A beat is held with its data until taken, a taken beat that is not
+       the last is followed by the next in the next cycle, and nothing is
+       unknown while valid. ``m_axis_tvalid`` and ``s_axis_tready`` are low
+       in reset.
+   * - latency
+     - The first output beat is never presented earlier than cycle 213. For
+       an event that claims its slot with the buffer empty, it is presented
+       at exactly cycle 213. The range measured is printed as
+       ``latency: MIN MAX``.
+   * - rate
+     - The mean spacing of held first beats is printed as ``rate: N``.
+   * - statistics
+     - At every event the statistics at the statistics unit's output (total,
+       fallback and floor flags, median) are compared with the ``S``
+       records, and after every drain the ``STAT`` registers.
+   * - weights
+     - Every output neutral has a weight of at most 0x8000 and the weighted
+       pt ``(pt * w + 2^14) >> 15`` of its input word, which is not zero.
+       Each is matched to its input slot and compared with the ``P`` record.
+       For neutrals of one event and region above the median, the weight
+       never falls as alpha rises.
+   * - counters
+     - Every counter equals its ``N`` record corrected for the observed
+       drops, and each class balances whenever the expected counts do.
+   * - APB
+     - ``pready`` and ``pslverr`` are known in the access phase, and read
+       data is known on a performed read. A write with ``pstrb`` of 0111 is
+       refused and changes nothing.
+
+The stream and APB rules are also written as concurrent assertions in
+``tb_top``.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 22 46
+
+   * - test
+     - case
+     - consumer
+     - purpose
+   * - smoke
+     - smoke
+     - always
+     - Three small events end to end.
+   * - full_rate
+     - full_rate
+     - always
+     - Thirty full events back to back: rate 86, no drops, latency 213.
+   * - mixed_random
+     - mixed
+     - random 70 %
+     - Empty, null, illegal, truncated and overlong events, input gaps, edge
+       candidates.
+   * - mixed_stall
+     - mixed
+     - 600 of 2,000 cycles stalled
+     - Whole-event drops under long stalls and their counters.
+   * - pu60, pu140, pu200
+     - pu60, pu140, pu200
+     - random 80, 60, 90 %
+     - Generated physics events. pu140 uses four regions and a ``pclk``
+       equal to ``clk``.
+   * - corners
+     - corners
+     - always
+     - No primary-vertex reference, one or no pile-up entry, all alphas in one
+       bin, pairs at R0 and Rmin, deltas of 255 and 256, phi across pi, the
+       largest pt.
+   * - window
+     - window
+     - always
+     - Window sizes 1, 64 and 3, histogram restarts on every restarting
+       field, and a change that does not restart.
+   * - dr3
+     - dr3
+     - always
+     - A one-event window with entry counts around the minimum.
+   * - retune
+     - retune
+     - always
+     - Cone, cut and histogram changes, refused writes while an apply is
+       pending, and a CDF bank switch while traffic runs.
+   * - regs
+     - regs
+     - always
+     - Reset values, every refusal cause, staged readback, counter clear.
+       ``pclk`` is 7.1 ns.
+   * - cfg_last_beat
+     - cfg_last_beat
+     - always
+     - A configuration write and apply right after an event's last beat.
+   * - resets, resets_random
+     - resets
+     - always, random 50 %
+     - Core reset in mid-event and after the traffic, APB reset while events
+       stream, and an access in flight at each.
+
+Cover points
+------------
+
+The testbench prints every cover point with its count as
+``cover: NAME COUNT``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - cover point
+     - meaning
+     - tests that hit it
+   * - ``drop``, ``drop_under_stall``
+     - an event dropped at its claim
+     - mixed_stall
+   * - ``event_empty``, ``event_odd_words``
+     - an event with no word, an odd word count
+     - mixed
+   * - ``event_truncated``, ``event_overlong``, ``overlong_input``
+     - flags in ``m_axis_tuser``, beats discarded after a forced close
+     - mixed
+   * - ``back_to_back_event``, ``first_beat_held``
+     - a first beat held until cycle 86
+     - full_rate, mixed
+   * - ``output_backpressure``
+     - a valid output beat not taken
+     - random and stall tests
+   * - ``regions_1`` to ``regions_4``
+     - region count of an event
+     - pu140 (4), regs (2), others (1); no case uses three
+   * - ``core_reset``, ``apb_reset``, ``core_reset_forgets_events``
+     - resets with events in flight
+     - resets
+   * - ``core_reset_in_flight``, ``apb_reset_in_flight``
+     - an access met by the reset
+     - resets
+   * - ``pslverr_after_core_reset``, ``pslverr_after_apb_reset``
+     - accesses refused while the core side recovers
+     - resets, every test at power-on
+   * - ``pslverr_address``, ``pslverr_read_only``, ``pslverr_read_control``,
+       ``pslverr_window``, ``pslverr_apply``, ``pslverr_table``,
+       ``pslverr_pending``, ``pslverr_strobe``
+     - each refusal cause
+     - regs, retune; ``pslverr_strobe`` in every test
+   * - ``apply``, ``cdf_select_write``, ``table_write``, ``counter_clear``
+     - configuration traffic
+     - regs, retune, window
+   * - ``stat_readback``, ``weight_monotonic_pair``, ``counter_balance``
+     - the invariant checks ran
+     - every test
+
+Running
+-------
+
+A single test can be run by hand from the repository root, for example:
+
+.. code-block:: text
+
+   verilator --binary --timing --assert --timescale 1ns/1ps --top-module tb_top \
+     -f rtl/lpw_sim.f -f dv/tb/tb.f
+   obj_dir/Vtb_top +case=dv/tests/cases/mixed +seed=4 +ready=stall:2000:600
+
+The plusargs are ``+case=DIR``, ``+seed=N``, ``+ready=MODE``,
+``+pclk_ps=N`` and ``+timeout=CYCLES``. The define ``TB_LANES`` sets
+``LANES``, and ``TB_NO_PROBES`` leaves out the statistics check at the unit
+output for a netlist. The simulator commands of the project are listed in
+``tools/``.
+
+Limits
+------
+
+The cases are written for 64 lanes, so the test list runs only that build.

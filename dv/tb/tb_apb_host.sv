@@ -1,0 +1,353 @@
+`timescale 1ns / 1ps
+
+module tb_apb_host
+  import tb_pkg::*;
+(
+    input  logic        pclk,
+    input  logic        presetn,
+    input  logic        clk,
+    input  logic        rst_n,
+    output logic        psel,
+    output logic        penable,
+    output logic        pwrite,
+    output logic [11:0] paddr,
+    output logic [31:0] pwdata,
+    output logic [ 3:0] pstrb,
+    output logic [ 2:0] pprot,
+    input  logic [31:0] prdata,
+    input  logic        pready,
+    input  logic        pslverr
+);
+
+  localparam int AccessTimeout = 2000;
+
+  int unsigned state;
+  bit busy;
+  bit core_reset_hit;
+
+  // results of the last access
+  logic [31:0] read_data;
+  bit read_err;
+  bit abandoned;
+  bit refused_by_reset;
+
+  always @(negedge rst_n) if (busy) core_reset_hit = 1;
+
+  // the bus is driven a little after the edge, so no sampling races it
+  localparam realtime Hold = 0.1;
+
+  task automatic access (bit write, logic [11:0] addr, logic [31:0] data, logic [3:0] strb,
+                         int record);
+    int waited;
+    abandoned = 0;
+    read_err = 0;
+    read_data = '0;
+    core_reset_hit = !rst_n;
+    busy = 1;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = write ? data : 32'(next_random(state));
+    pstrb = write ? strb : 4'(next_random(state));
+    pprot = 3'(next_random(state));
+    if (record >= 0) apb_started = record + 1;
+    @(posedge pclk);
+    if (!presetn) begin
+      abandoned = 1;
+    end else begin
+      #(Hold);
+      penable = 1'b1;
+      waited  = 0;
+      forever begin
+        @(posedge pclk);
+        if (!presetn) begin
+          abandoned = 1;
+          break;
+        end
+        if (pready) begin
+          read_err  = pslverr;
+          read_data = prdata;
+          break;
+        end
+        waited++;
+        if (waited == AccessTimeout) begin
+          fail($sformatf("APB access to %03h hangs", addr));
+          abandoned = 1;
+          break;
+        end
+      end
+    end
+    refused_by_reset = core_reset_hit || !rst_n;
+    #(Hold);
+    psel = 1'b0;
+    penable = 1'b0;
+    busy = 0;
+  endtask
+
+  task automatic gap();
+    repeat (next_random(state) % 4) @(posedge pclk);
+    #(Hold);
+  endtask
+
+  // returns the response; checks only that a refused read gives zero
+  task automatic read(logic [11:0] addr, output logic [31:0] data, output bit err);
+    access (0, addr, '0, 4'hF, -1);
+    data = read_data;
+    err  = read_err;
+    if (!abandoned && read_err)
+      check(read_data == 0, $sformatf("refused read of %03h gives %08h", addr, read_data));
+  endtask
+
+  function automatic bit addr_listed(logic [11:0] addr);
+    int offset;
+    if (addr[1:0] != 0) return 0;
+    if (addr <= 12'h030) return 1;
+    if (addr >= 12'h040 && addr < 12'h0C0) begin
+      offset = (addr - 12'h040) % 32;
+      return offset <= 12'h18;
+    end
+    if (addr >= 12'h100 && addr <= 12'h158) return is_counter(addr);
+    return addr >= 12'h400 && addr < 12'hC00;
+  endfunction
+
+  function automatic bit addr_read_only(logic [11:0] addr);
+    int offset;
+    if (addr == AddrId || addr == AddrStatus || addr == AddrApplyEvent || addr == AddrStatEvent)
+      return 1;
+    if (addr >= 12'h040 && addr < 12'h0C0) begin
+      offset = (addr - 12'h040) % 32;
+      return offset == 12'h14 || offset == 12'h18;
+    end
+    return is_counter(addr);
+  endfunction
+
+  function automatic void cover_refusal(bit write, logic [11:0] addr, logic [31:0] data);
+    if (!addr_listed(addr)) cover_hit("pslverr_address");
+    else if (write && addr_read_only(addr)) cover_hit("pslverr_read_only");
+    else if (!write && addr == AddrControl) cover_hit("pslverr_read_control");
+    else if (write && addr == AddrWindow && (data[6:0] == 0 || data[6:0] > 64))
+      cover_hit("pslverr_window");
+    else if (write && addr == AddrControl) cover_hit("pslverr_apply");
+    else if (write && addr >= AddrCdf0) cover_hit("pslverr_table");
+    else if (write) cover_hit("pslverr_pending");
+  endfunction
+
+  task automatic perform(int i);
+    bit write;
+    bit expect_err;
+    write = stim[i].kind == RecWrite;
+    access (write, stim[i].addr, stim[i].data, 4'hF, i);
+    if (abandoned) begin
+      cover_hit("apb_reset_in_flight");
+      return;
+    end
+    expect_err = stim[i].err;
+    if (refused_by_reset) begin
+      expect_err = 1;
+      cover_hit("core_reset_in_flight");
+    end
+    check(read_err == expect_err, $sformatf(
+          "stim line %0d: %s %03h gives pslverr %0d, expected %0d",
+          stim[i].line,
+          write ? "write" : "read",
+          stim[i].addr,
+          read_err,
+          expect_err
+          ));
+    if (read_err && !write)
+      check(read_data == 0, $sformatf(
+            "stim line %0d: refused read gives %08h", stim[i].line, read_data));
+    if (!read_err && !write)
+      check(read_data == stim[i].data, $sformatf(
+            "stim line %0d: read %03h gives %08h, expected %08h",
+            stim[i].line,
+            stim[i].addr,
+            read_data,
+            stim[i].data
+            ));
+    if (read_err && expect_err && !refused_by_reset)
+      cover_refusal(write, stim[i].addr, stim[i].data);
+    if (!read_err && write && stim[i].addr == AddrControl && stim[i].data[0]) cover_hit("apply");
+    if (!read_err && write && stim[i].addr == AddrControl && stim[i].data[1]) begin
+      cover_hit("counter_clear");
+      clear_time = $realtime;
+    end
+    if (!read_err && write && stim[i].addr == AddrCdfSelect) cover_hit("cdf_select_write");
+    if (!read_err && write && stim[i].addr >= AddrCdf0) cover_hit("table_write");
+  endtask
+
+  // after a reset ends: one access in its first pclk cycle, then accesses until
+  // one started past the bound is performed
+  task automatic probe(bit core, realtime released);
+    realtime bound;
+    realtime started;
+    logic [31:0] data;
+    bit err;
+    int attempts;
+    string name;
+    name = core ? "core" : "APB";
+    bound = released + ReadyBoundPclk * pclk_period_ns + ReadyBoundClk * clk_period_ns;
+    attempts = 0;
+    do begin
+      started = $realtime;
+      read(AddrId, data, err);
+      attempts++;
+      if (abandoned) begin
+        fail("access after a reset abandoned");
+        break;
+      end
+      if (err) begin
+        cover_hit(core ? "pslverr_after_core_reset" : "pslverr_after_apb_reset");
+        check(started < bound, $sformatf(
+              "access started %0.3f ns after the %s reset ends is refused", started - released, name
+              ));
+      end else begin
+        check(data == IdValue, $sformatf("ID reads %08h after a reset", data));
+        if (attempts == 1)
+          cover_hit(core ? "first_access_core_reset_ok" : "first_access_apb_reset_ok");
+      end
+    end while (err && attempts < 100);
+    $display("%t tb_top: %s reset recovery %0.3f ns, %0d accesses", $realtime, name,
+             started - released, attempts);
+  endtask
+
+  // a read that the reset meets on its way; it must be refused or abandoned, and
+  // its answer must never reach the access after the reset
+  task automatic in_flight(int i);
+    logic [31:0] data;
+    bit err;
+    wait (upstream_done > prev_upstream[i]);
+    @(negedge pclk);
+    if (reset_state.exists(i)) return;
+    reset_state[i] = 0;
+    read(AddrR0Sq, data, err);
+    if (abandoned) begin
+      cover_hit("apb_reset_in_flight");
+    end else if (refused_by_reset) begin
+      cover_hit("core_reset_in_flight");
+      check(err, "access in flight at the core reset not refused");
+    end
+  endtask
+
+  task automatic run_records();
+    for (int i = 0; i < stim.size(); i++) begin
+      case (stim[i].kind)
+        RecWrite, RecRead: begin
+          wait (upstream_done > prev_upstream[i]);
+          @(posedge pclk);
+          gap();
+          perform(i);
+        end
+        RecDrain: begin
+          wait (upstream_done > prev_upstream[i]);
+          drain(i);
+          drain_state[i] = 1;
+        end
+        RecResetCore, RecResetApb: begin
+          in_flight(i);
+          wait (reset_state.exists(i) && reset_state[i] >= 2);
+          probe(stim[i].kind == RecResetCore, reset_release_time);
+          reset_state[i] = 3;
+        end
+        default: ;
+      endcase
+      apb_done = i + 1;
+    end
+  endtask
+
+  // the scoreboard owns the drain test; statistics of the last event are read after it
+  task automatic drain(int i);
+    int seq;
+    int epoch;
+    int k;
+    logic [31:0] data;
+    bit err;
+    drain_request = i + 1;
+    wait (drain_ack == i + 1);
+    @(negedge pclk);
+    seq   = -1;
+    epoch = stim[i].epoch;
+    for (int j = i - 1; j >= 0 && stim[j].epoch == epoch; j--) begin
+      if (stim[j].kind == RecEvent) begin
+        seq = stim[j].seq;
+        break;
+      end
+    end
+    if (seq < 0) return;
+    read(AddrStatEvent, data, err);
+    check(!err && data == (32'h1_0000 | 32'(seq)), $sformatf(
+          "after stim line %0d: STAT_EVENT reads %08h err %0d, expected %05h",
+          stim[i].line,
+          data,
+          err,
+          32'h1_0000 | 32'(seq)
+          ));
+    k = key(epoch, seq);
+    if (!stat_first.exists(k)) return;
+    for (int s = stat_first[k]; s < stat_first[k] + stat_count[k]; s++) begin
+      logic [11:0] base;
+      logic [31:0] total;
+      base = AddrRegionBase + 12'(stat_exp[s].region) * AddrRegionStride;
+      total = 32'(stat_exp[s].total) | (32'(stat_exp[s].fallback) << 16) |
+          (32'(stat_exp[s].floored) << 17);
+      read(base + 12'h14, data, err);
+      check(!err && data == total, $sformatf(
+            "event %0d region %0d: STAT_TOTAL reads %08h, expected %08h",
+            seq,
+            stat_exp[s].region,
+            data,
+            total
+            ));
+      read(base + 12'h18, data, err);
+      check(!err && data == 32'(stat_exp[s].median), $sformatf(
+            "event %0d region %0d: STAT_MEDIAN reads %08h, expected %08h",
+            seq,
+            stat_exp[s].region,
+            data,
+            32'(stat_exp[s].median)
+            ));
+      cover_hit("stat_readback");
+    end
+  endtask
+
+  // counters at the end, corrected for drops by the scoreboard
+  task automatic read_counters(ref logic [31:0] value[Counters], output bit ok);
+    bit err;
+    ok = 1;
+    @(negedge pclk);
+    for (int c = 0; c < Counters; c++) begin
+      read(CounterAddr[c], value[c], err);
+      check(!err, $sformatf("read of %s refused", CounterName[c]));
+      if (err) ok = 0;
+    end
+  endtask
+
+  // a write with partial strobes must be refused and change nothing
+  task automatic strobe_check();
+    logic [31:0] data;
+    bit err;
+    @(negedge pclk);
+    access (1, AddrR0Sq, 32'h0001_FFFF, 4'h7, -1);
+    check(read_err, "write with pstrb 0111 not refused");
+    if (read_err) cover_hit("pslverr_strobe");
+    read(AddrR0Sq, data, err);
+    check(!err && data == R0SqReset, $sformatf("R0_SQ reads %08h after a refused write", data));
+  endtask
+
+  initial begin
+    int unsigned seed;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    busy = 0;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    state = seed_state(seed, 7);
+  end
+
+endmodule

@@ -1,0 +1,62 @@
+`timescale 1ns / 1ps
+
+module tb_consumer
+  import tb_pkg::*;
+(
+    input  logic clk,
+    input  logic rst_n,
+    output logic tready
+);
+
+  typedef enum int {
+    ReadyAlways,
+    ReadyRandom,
+    ReadyStall
+  } mode_e;
+
+  mode_e mode;
+  int percent;
+  int period;
+  int stall;
+  int unsigned state;
+  longint cycle;
+
+  initial begin
+    string text;
+    int unsigned seed;
+    tready = 1'b0;
+    mode = ReadyAlways;
+    percent = 100;
+    period = 1;
+    stall = 0;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    state = seed_state(seed, 3);
+    if ($value$plusargs("ready=%s", text)) begin
+      if (text == "always") begin
+        mode = ReadyAlways;
+      end else if ($sscanf(text, "random:%d", percent) == 1) begin
+        mode = ReadyRandom;
+      end else if ($sscanf(text, "stall:%d:%d", period, stall) == 2) begin
+        mode = ReadyStall;
+      end else begin
+        fail($sformatf("unknown +ready=%s", text));
+      end
+    end
+    cycle = 0;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      tready <= 1'b0;
+    end else begin
+      case (mode)
+        ReadyRandom: tready <= (next_random(state) % 100) < percent;
+        ReadyStall: tready <= (cycle % period) < (period - stall);
+        default: tready <= 1'b1;
+      endcase
+    end
+  end
+
+endmodule

@@ -1,0 +1,507 @@
+`timescale 1ns / 1ps
+
+package tb_pkg;
+
+  // records of stim.txt
+  typedef enum int {
+    RecWrite,
+    RecRead,
+    RecEvent,
+    RecBeat,
+    RecDrain,
+    RecResetCore,
+    RecResetApb
+  } rec_kind_e;
+
+  typedef struct {
+    rec_kind_e kind;
+    logic [11:0] addr;
+    logic [31:0] data;
+    bit err;
+    int seq;
+    int idle;
+    bit last;
+    logic [127:0] beat;
+    int cycles;
+    int epoch;
+    int line;
+  } stim_rec_t;
+
+  // records of expect.txt
+  typedef struct {
+    int seq;
+    logic [17:0] tuser;
+    int nbeats;
+    int charged;
+    int neutral;
+    int first_beat;
+  } out_rec_t;
+
+  typedef struct {
+    bit last;
+    logic [127:0] data;
+  } out_beat_t;
+
+  typedef struct {
+    int seq;
+    int region;
+    int total;
+    int fallback;
+    int floored;
+    int median;
+  } stat_rec_t;
+
+  typedef struct {
+    int seq;
+    int slot;
+    int alpha;
+    int median;
+    int weight;
+  } weight_rec_t;
+
+  // register map
+  localparam logic [11:0] AddrId = 12'h000;
+  localparam logic [11:0] AddrControl = 12'h004;
+  localparam logic [11:0] AddrStatus = 12'h008;
+  localparam logic [11:0] AddrApplyEvent = 12'h00C;
+  localparam logic [11:0] AddrR0Sq = 12'h010;
+  localparam logic [11:0] AddrRegions = 12'h018;
+  localparam logic [11:0] AddrWindow = 12'h024;
+  localparam logic [11:0] AddrCdfSelect = 12'h02C;
+  localparam logic [11:0] AddrStatEvent = 12'h030;
+  localparam logic [11:0] AddrRegionBase = 12'h040;
+  localparam logic [11:0] AddrRegionStride = 12'h020;
+  localparam logic [11:0] AddrStatTotal = 12'h054;
+  localparam logic [11:0] AddrStatMedian = 12'h058;
+  localparam logic [11:0] AddrCdf0 = 12'h400;
+  localparam logic [11:0] AddrCdf1 = 12'h800;
+  localparam logic [31:0] IdValue = 32'h4C50_0100;
+  localparam logic [31:0] R0SqReset = 32'd4727;
+
+  localparam int Counters = 20;
+  string CounterName[Counters] = '{
+      "EVENTS_IN",
+      "EVENTS_OUT",
+      "EVENTS_DROPPED",
+      "EVENTS_OVERLONG",
+      "EVENTS_TRUNCATED",
+      "BAD_TYPE",
+      "CH_IN",
+      "CH_DISCARD",
+      "CH_TRUNCATED",
+      "CH_BAD_PHI",
+      "CH_PILEUP",
+      "CH_DROPPED",
+      "CH_SENT",
+      "NE_IN",
+      "NE_DISCARD",
+      "NE_TRUNCATED",
+      "NE_BAD_PHI",
+      "NE_CUT",
+      "NE_DROPPED",
+      "NE_SENT"
+  };
+  localparam int CounterEventsOut = 1;
+  localparam int CounterEventsDropped = 2;
+  localparam int CounterChargedDropped = 11;
+  localparam int CounterChargedSent = 12;
+  localparam int CounterNeutralDropped = 18;
+  localparam int CounterNeutralSent = 19;
+  localparam logic [11:0] CounterAddr[Counters] = '{
+      12'h100,
+      12'h104,
+      12'h108,
+      12'h10C,
+      12'h110,
+      12'h114,
+      12'h120,
+      12'h124,
+      12'h128,
+      12'h12C,
+      12'h130,
+      12'h134,
+      12'h138,
+      12'h140,
+      12'h144,
+      12'h148,
+      12'h14C,
+      12'h150,
+      12'h154,
+      12'h158
+  };
+
+  // schedule figures of the interface specification
+  localparam int SlotCycles = 86;
+  localparam int WindowCycles = 86;
+  localparam int ClaimCycles = 191;
+  localparam int FirstOutCycles = 213;
+  localparam int StatCycles = 190;
+  localparam int ReadyBoundPclk = 16;
+  localparam int ReadyBoundClk = 16;
+
+  // case contents
+  stim_rec_t stim[$];
+  out_rec_t out_exp[int];
+  out_beat_t out_beats[$];
+  stat_rec_t stat_exp[$];
+  int stat_first[int];
+  int stat_count[int];
+  weight_rec_t weight_exp[$];
+  int weight_first[int];
+  int weight_count[int];
+  logic [31:0] counter_exp[string];
+  int prev_upstream[$];
+  int prev_apb[$];
+  int prev_drain[$];
+  int epochs;
+
+  // progress of the record streams
+  int upstream_done;
+  int apb_done;
+  int apb_started;
+  int reset_state[int];
+  int drain_state[int];
+  int drain_request;
+  int drain_ack;
+  int epoch_now;
+  realtime reset_release_time;
+  realtime clear_time;
+  realtime clk_period_ns;
+  realtime pclk_period_ns;
+
+  // results
+  int checks_passed;
+  int checks_failed;
+  int cover_count[string];
+
+  function automatic int key(int epoch, int seq);
+    return epoch * 65536 + seq;
+  endfunction
+
+  function automatic void pass();
+    checks_passed++;
+  endfunction
+
+  function automatic void fail(string text);
+    checks_failed++;
+    if (checks_failed <= 50) $display("%t ERROR: %s", $realtime, text);
+    if (checks_failed == 50) $display("%t ERROR: further errors are counted only", $realtime);
+  endfunction
+
+  function automatic void check(bit ok, string text);
+    if (ok) pass();
+    else fail(text);
+  endfunction
+
+  function automatic void cover_hit(string name);
+    if (cover_count.exists(name)) cover_count[name]++;
+    else cover_count[name] = 1;
+  endfunction
+
+  function automatic void cover_declare(string name);
+    if (!cover_count.exists(name)) cover_count[name] = 0;
+  endfunction
+
+  // xorshift32, so both simulators draw the same traffic from one seed
+  function automatic int unsigned next_random(ref int unsigned state);
+    int unsigned x;
+    x = state;
+    x ^= x << 13;
+    x ^= x >> 17;
+    x ^= x << 5;
+    state = x;
+    return x;
+  endfunction
+
+  function automatic int unsigned seed_state(int unsigned seed, int unsigned stream);
+    int unsigned state;
+    state = seed * 32'h9E37_79B9 + stream * 32'h85EB_CA6B + 32'h1234_5677;
+    if (state == 0) state = 1;
+    void'(next_random(state));
+    void'(next_random(state));
+    return state;
+  endfunction
+
+  function automatic bit is_counter(logic [11:0] addr);
+    for (int i = 0; i < Counters; i++) if (CounterAddr[i] == addr) return 1;
+    return 0;
+  endfunction
+
+  function automatic int first_token(string line, output string token);
+    int count;
+    token = "";
+    count = $sscanf(line, "%s", token);
+    return count;
+  endfunction
+
+  function automatic bit blank_line(string line);
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == "#") return 1;
+      if (line[i] != " " && line[i] != "\t" && line[i] != "\n" && line[i] != 8'd13) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic bit read_stim(string path);
+    int fd;
+    string line;
+    string token;
+    string which;
+    int line_number;
+    int epoch;
+    int last_upstream;
+    int last_apb;
+    int last_drain;
+    int items;
+    stim_rec_t rec;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return 0;
+    end
+    epoch = 0;
+    line_number = 0;
+    while (!$feof(
+        fd
+    )) begin
+      line = "";
+      if ($fgets(line, fd) == 0) break;
+      line_number++;
+      if (blank_line(line)) continue;
+      void'(first_token(line, token));
+      rec = '{
+          kind: RecDrain,
+          addr: 0,
+          data: 0,
+          err: 0,
+          seq: 0,
+          idle: 0,
+          last: 0,
+          beat: 0,
+          cycles: 0,
+          epoch: epoch,
+          line: line_number
+      };
+      items = 0;
+      case (token)
+        "W": begin
+          rec.kind = RecWrite;
+          items = $sscanf(line, "%s %h %h %d", token, rec.addr, rec.data, rec.err) - 3;
+        end
+        "R": begin
+          rec.kind = RecRead;
+          items = $sscanf(line, "%s %h %h %d", token, rec.addr, rec.data, rec.err) - 3;
+        end
+        "E": begin
+          rec.kind = RecEvent;
+          items = $sscanf(line, "%s %d %d", token, rec.seq, rec.idle) - 2;
+        end
+        "B": begin
+          rec.kind = RecBeat;
+          items = $sscanf(line, "%s %d %d %h", token, rec.idle, rec.last, rec.beat) - 3;
+        end
+        "D": begin
+          rec.kind = RecDrain;
+          items = 1;
+        end
+        "X": begin
+          items = $sscanf(line, "%s %s %d", token, which, rec.cycles) - 2;
+          if (which == "core") begin
+            rec.kind = RecResetCore;
+            epoch++;
+          end else if (which == "apb") begin
+            rec.kind = RecResetApb;
+          end else begin
+            items = 0;
+          end
+        end
+        default: items = 0;
+      endcase
+      if (items != 1) begin
+        fail($sformatf("%s:%0d: cannot parse '%s'", path, line_number, line));
+        continue;
+      end
+      stim.push_back(rec);
+    end
+    $fclose(fd);
+    epochs = epoch + 1;
+
+    // the last record of each stream before every record
+    last_upstream = -1;
+    last_apb = -1;
+    last_drain = -1;
+    foreach (stim[i]) begin
+      prev_upstream.push_back(last_upstream);
+      prev_apb.push_back(last_apb);
+      prev_drain.push_back(last_drain);
+      case (stim[i].kind)
+        RecEvent, RecBeat: last_upstream = i;
+        RecWrite, RecRead: last_apb = i;
+        RecDrain: last_drain = i;
+        default: ;
+      endcase
+    end
+    return 1;
+  endfunction
+
+  // An explicit "X" line in expect.txt separates epochs. Without it a
+  // sequence number that does not grow starts the next epoch that has events.
+  // S and P records belong to the O record before them.
+  function automatic bit read_expect(string path);
+    int fd;
+    string line;
+    string token;
+    int line_number;
+    int epoch_with_events[$];
+    int explicit_epoch;
+    bit explicit_marks;
+    int last_out_seq;
+    int out_group;
+    int out_epoch;
+    int items;
+    int beats_left;
+    int epoch;
+    int seen_events[int];
+    out_rec_t out;
+    out_beat_t beat;
+    stat_rec_t stat;
+    weight_rec_t weight;
+    string name;
+    logic [31:0] value;
+
+    foreach (stim[i]) if (stim[i].kind == RecEvent) seen_events[stim[i].epoch] = 1;
+    for (int e = 0; e < epochs; e++) if (seen_events.exists(e)) epoch_with_events.push_back(e);
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return 0;
+    end
+    line_number = 0;
+    explicit_marks = 0;
+    explicit_epoch = 0;
+    last_out_seq = -1;
+    out_group = 0;
+    out_epoch = 0;
+    beats_left = 0;
+    while (!$feof(
+        fd
+    )) begin
+      line = "";
+      if ($fgets(line, fd) == 0) break;
+      line_number++;
+      if (blank_line(line)) continue;
+      void'(first_token(line, token));
+      items = 0;
+      case (token)
+        "X": begin
+          explicit_marks = 1;
+          explicit_epoch++;
+          items = 1;
+        end
+        "O": begin
+          items = $sscanf(
+              line,
+              "%s %d %h %d %d %d",
+              token,
+              out.seq,
+              out.tuser,
+              out.nbeats,
+              out.charged,
+              out.neutral
+          ) - 5;
+          if (items == 1) begin
+            if (out.seq <= last_out_seq) out_group++;
+            last_out_seq = out.seq;
+            epoch = explicit_marks ? explicit_epoch :
+                (out_group < epoch_with_events.size() ? epoch_with_events[out_group] : -1);
+            out_epoch = epoch;
+            if (epoch < 0) begin
+              fail($sformatf("%s:%0d: output record beyond the last epoch", path, line_number));
+            end else begin
+              out.first_beat = out_beats.size();
+              out_exp[key(epoch, out.seq)] = out;
+            end
+            beats_left = out.nbeats;
+          end
+        end
+        "T": begin
+          items = $sscanf(line, "%s %d %h", token, beat.last, beat.data) - 2;
+          if (items == 1) begin
+            out_beats.push_back(beat);
+            if (beats_left == 0)
+              fail($sformatf("%s:%0d: beat outside an event", path, line_number));
+            else beats_left--;
+          end
+        end
+        "N": begin
+          items = $sscanf(line, "%s %s %h", token, name, value) - 2;
+          if (items == 1) counter_exp[name] = value;
+        end
+        "S": begin
+          items = $sscanf(
+              line,
+              "%s %d %d %d %d %d %d",
+              token,
+              stat.seq,
+              stat.region,
+              stat.total,
+              stat.fallback,
+              stat.floored,
+              stat.median
+          ) - 6;
+          if (items == 1) begin
+            epoch = out_epoch;
+            if (!stat_first.exists(key(epoch, stat.seq))) begin
+              stat_first[key(epoch, stat.seq)] = stat_exp.size();
+              stat_count[key(epoch, stat.seq)] = 0;
+            end
+            stat_count[key(epoch, stat.seq)]++;
+            stat_exp.push_back(stat);
+          end
+        end
+        "P": begin
+          items = $sscanf(
+              line,
+              "%s %d %d %d %d %d",
+              token,
+              weight.seq,
+              weight.slot,
+              weight.alpha,
+              weight.median,
+              weight.weight
+          ) - 5;
+          if (items == 1) begin
+            epoch = out_epoch;
+            if (!weight_first.exists(key(epoch, weight.seq))) begin
+              weight_first[key(epoch, weight.seq)] = weight_exp.size();
+              weight_count[key(epoch, weight.seq)] = 0;
+            end
+            weight_count[key(epoch, weight.seq)]++;
+            weight_exp.push_back(weight);
+          end
+        end
+        default: items = 0;
+      endcase
+      if (items != 1) fail($sformatf("%s:%0d: cannot parse '%s'", path, line_number, line));
+    end
+    $fclose(fd);
+    if (beats_left != 0)
+      fail($sformatf("%s: last output record lacks %0d beats", path, beats_left));
+    return 1;
+  endfunction
+
+  // ingest rules for one candidate word: 0 ignored, 1 charged, 2 neutral, 3 refused
+  function automatic int word_class(logic [63:0] word);
+    logic [2:0] ptype;
+    logic signed [10:0] phi;
+    if (word[15:0] == 0) return 0;
+    ptype = word[41:39];
+    phi   = word[38:28];
+    if (ptype == 0 || ptype > 5) return 3;
+    if (phi < -720 || phi > 719) return 3;
+    return (ptype <= 3) ? 1 : 2;
+  endfunction
+
+endpackage

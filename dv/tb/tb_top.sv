@@ -1,0 +1,454 @@
+`timescale 1ns / 1ps
+
+`ifndef TB_LANES
+`define TB_LANES 64
+`endif
+
+module tb_top
+  import lpw_pkg::*;
+  import tb_pkg::*;
+#(
+    parameter int unsigned LANES = `TB_LANES
+);
+
+  localparam realtime ClkHigh = 0.869;
+  localparam realtime ClkLow = 0.870;
+  localparam int PowerOnCycles = 20;
+
+  logic clk;
+  logic rst_n;
+  logic pclk;
+  logic presetn;
+
+  logic s_axis_tvalid;
+  logic s_axis_tready;
+  logic [BeatWidth-1:0] s_axis_tdata;
+  logic s_axis_tlast;
+  logic m_axis_tvalid;
+  logic m_axis_tready;
+  logic [BeatWidth-1:0] m_axis_tdata;
+  logic m_axis_tlast;
+  logic [TuserWidth-1:0] m_axis_tuser;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+
+  int unsigned seed;
+  int pclk_ps;
+  longint timeout_cycles;
+  string case_dir;
+
+  // clocks
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #(ClkLow) clk = 1'b1;
+      #(ClkHigh) clk = 1'b0;
+    end
+  end
+
+  initial begin
+    int unsigned state;
+    realtime high;
+    realtime low;
+    pclk = 1'b0;
+    pclk_ps = 2300;
+    seed = 1;
+    void'($value$plusargs("pclk_ps=%d", pclk_ps));
+    void'($value$plusargs("seed=%d", seed));
+    state = seed_state(seed, 11);
+    high = (pclk_ps / 2) / 1000.0;
+    low = (pclk_ps - pclk_ps / 2) / 1000.0;
+    clk_period_ns = ClkHigh + ClkLow;
+    pclk_period_ns = pclk_ps / 1000.0;
+    #((next_random(state) % pclk_ps) / 1000.0);
+    forever begin
+      #(low) pclk = 1'b1;
+      #(high) pclk = 1'b0;
+    end
+  end
+
+  lpw_top #(
+      .LANES(LANES)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pclk(pclk),
+      .presetn(presetn),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata(s_axis_tdata),
+      .s_axis_tlast(s_axis_tlast),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tlast(m_axis_tlast),
+      .m_axis_tuser(m_axis_tuser),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
+  );
+
+  tb_upstream u_upstream (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tvalid(s_axis_tvalid),
+      .tready(s_axis_tready),
+      .tdata(s_axis_tdata),
+      .tlast(s_axis_tlast)
+  );
+
+  tb_consumer u_consumer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tready(m_axis_tready)
+  );
+
+  tb_apb_host u_apb (
+      .pclk(pclk),
+      .presetn(presetn),
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
+  );
+
+  tb_scoreboard #(
+      .LANES(LANES)
+  ) u_scoreboard (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_tvalid(s_axis_tvalid),
+      .s_tready(s_axis_tready),
+      .s_tdata(s_axis_tdata),
+      .s_tlast(s_axis_tlast),
+      .m_tvalid(m_axis_tvalid),
+      .m_tready(m_axis_tready),
+      .m_tdata(m_axis_tdata),
+      .m_tlast(m_axis_tlast),
+      .m_tuser(m_axis_tuser)
+  );
+
+  // resets of the stimulus, once every earlier record has started
+  task automatic reset_records();
+    int last_reset;
+    last_reset = -1;
+    for (int i = 0; i < stim.size(); i++) begin
+      if (stim[i].kind != RecResetCore && stim[i].kind != RecResetApb) continue;
+      wait (upstream_done > prev_upstream[i]);
+      wait (apb_started > prev_apb[i]);
+      if (prev_drain[i] >= 0) wait (drain_state.exists(prev_drain[i]));
+      if (last_reset >= 0) wait (reset_state[last_reset] >= 3);
+
+      // give the host's read a cycle to get under way, if it comes
+      for (int w = 0; w < 64 && !reset_state.exists(i); w++) @(posedge pclk);
+      if (reset_state.exists(i)) repeat (2) @(posedge clk);
+      if (stim[i].kind == RecResetCore) begin
+        @(negedge clk);
+        rst_n = 1'b0;
+        reset_state[i] = 1;
+        cover_hit("core_reset");
+        repeat (stim[i].cycles) @(posedge clk);
+        @(negedge clk);
+        rst_n = 1'b1;
+      end else begin
+        @(negedge pclk);
+        presetn = 1'b0;
+        reset_state[i] = 1;
+        cover_hit("apb_reset");
+        repeat (stim[i].cycles) @(posedge pclk);
+        @(negedge pclk);
+        presetn = 1'b1;
+      end
+      reset_release_time = $realtime;
+      reset_state[i] = 2;
+      last_reset = i;
+    end
+  endtask
+
+  // counters against the model, corrected for the drops seen since the last clear
+  task automatic check_counters();
+    logic [31:0] value[Counters];
+    logic [31:0] expected[Counters];
+    longint drop_events;
+    longint drop_charged;
+    longint drop_neutral;
+    bit ok;
+    bit balanced;
+    drop_events  = 0;
+    drop_charged = 0;
+    drop_neutral = 0;
+    foreach (u_scoreboard.drops[i]) begin
+      if (u_scoreboard.drops[i].epoch != epoch_now || u_scoreboard.drops[i].at < clear_time)
+        continue;
+      drop_events++;
+      drop_charged += u_scoreboard.drops[i].charged;
+      drop_neutral += u_scoreboard.drops[i].neutral;
+    end
+    u_apb.read_counters(value, ok);
+    for (int c = 0; c < Counters; c++) begin
+      if (!counter_exp.exists(CounterName[c])) begin
+        fail($sformatf("no expected value for counter %s", CounterName[c]));
+        expected[c] = 'x;
+        continue;
+      end
+      expected[c] = counter_exp[CounterName[c]];
+      case (c)
+        CounterEventsOut: expected[c] -= 32'(drop_events);
+        CounterEventsDropped: expected[c] += 32'(drop_events);
+        CounterChargedSent: expected[c] -= 32'(drop_charged);
+        CounterChargedDropped: expected[c] += 32'(drop_charged);
+        CounterNeutralSent: expected[c] -= 32'(drop_neutral);
+        CounterNeutralDropped: expected[c] += 32'(drop_neutral);
+        default: ;
+      endcase
+      check(value[c] === expected[c], $sformatf(
+            "counter %s reads %08h, expected %08h", CounterName[c], value[c], expected[c]));
+    end
+
+    // the balance of each class holds when the expected counts balance
+    balanced = expected[6] == expected[7] + expected[8] + expected[9] + expected[10] +
+        expected[11] + expected[12] && expected[13] == expected[14] + expected[15] +
+        expected[16] + expected[17] + expected[18] + expected[19];
+    if (balanced) begin
+      check(value[6] == value[7] + value[8] + value[9] + value[10] + value[11] + value[12],
+            "charged counters do not balance");
+      check(value[13] == value[14] + value[15] + value[16] + value[17] + value[18] + value[19],
+            "neutral counters do not balance");
+      cover_hit("counter_balance");
+    end else begin
+      $display("tb_top: expected counters do not balance, balance not checked");
+    end
+  endtask
+
+  task automatic summary();
+    $display("latency: %s", u_scoreboard.latency_count > 0 ? $sformatf
+             ("%0d %0d", u_scoreboard.latency_min, u_scoreboard.latency_max) : "- -");
+    $display("rate: %s", u_scoreboard.rate_count > 0 ? $sformatf
+             ("%0.2f", real'(u_scoreboard.rate_sum) / u_scoreboard.rate_count) : "-");
+    $display("tb_top: %0d events in, %0d dropped, %0d forgotten at resets, %0d latency samples",
+             u_scoreboard.events_seen, u_scoreboard.events_dropped, u_scoreboard.events_forgotten,
+             u_scoreboard.latency_count);
+    foreach (cover_count[name]) $display("cover: %s %0d", name, cover_count[name]);
+    $display("tb_top: %0d passed, %0d failed", checks_passed, checks_failed);
+  endtask
+
+  task automatic finish();
+    summary();
+    if (checks_failed > 0) $fatal(1, "tb_top: %0d checks failed", checks_failed);
+    $finish;
+  endtask
+
+  initial begin
+    string names[$];
+
+    // a falling edge on both resets, whatever the start state
+    rst_n   = 1'b1;
+    presetn = 1'b1;
+    #0.001;
+    rst_n = 1'b0;
+    presetn = 1'b0;
+    upstream_done = 0;
+    apb_done = 0;
+    apb_started = 0;
+    drain_request = 0;
+    drain_ack = 0;
+    clear_time = 0;
+    checks_passed = 0;
+    checks_failed = 0;
+    timeout_cycles = 2_000_000;
+    void'($value$plusargs("timeout=%d", timeout_cycles));
+    if (!$value$plusargs("case=%s", case_dir)) begin
+      fail("no +case=DIR given");
+      finish();
+    end
+
+    names = '{
+        "drop_under_stall",
+        "event_empty",
+        "event_overlong",
+        "event_truncated",
+        "event_odd_words",
+        "event_full_charged",
+        "event_full_neutral",
+        "overlong_input",
+        "back_to_back_event",
+        "first_beat_held",
+        "output_backpressure",
+        "core_reset",
+        "apb_reset",
+        "core_reset_forgets_events",
+        "core_reset_in_flight",
+        "apb_reset_in_flight",
+        "pslverr_after_core_reset",
+        "pslverr_after_apb_reset",
+        "pslverr_address",
+        "pslverr_read_only",
+        "pslverr_read_control",
+        "pslverr_window",
+        "pslverr_apply",
+        "pslverr_table",
+        "pslverr_pending",
+        "pslverr_strobe",
+        "apply",
+        "cdf_select_write",
+        "table_write",
+        "counter_clear",
+        "stat_readback",
+        "weight_monotonic_pair",
+        "regions_1",
+        "regions_2",
+        "regions_3",
+        "regions_4",
+        "drain",
+        "counter_balance"
+    };
+    foreach (names[i]) cover_declare(names[i]);
+
+    void'(read_stim({case_dir, "/stim.txt"}));
+    void'(read_expect({case_dir, "/expect.txt"}));
+    $display("tb_top: case %s, %0d records, %0d expected events, seed %0d, pclk %0d ps", case_dir,
+             stim.size(), out_exp.size(), seed, pclk_ps);
+
+    // power-on reset of both domains, then the first access after it
+    repeat (PowerOnCycles) @(posedge clk);
+    @(negedge pclk);
+    presetn = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b1;
+    reset_release_time = $realtime;
+    u_apb.probe(1, reset_release_time);
+    u_apb.strobe_check();
+
+    fork
+      u_upstream.run();
+      u_apb.run_records();
+      reset_records();
+    join
+
+    drain_request = stim.size() + 1;
+    wait (drain_ack == drain_request);
+    check_counters();
+    finish();
+  end
+
+  // watchdog
+  initial begin
+    longint cycles;
+    cycles = 0;
+    forever begin
+      @(posedge clk);
+      cycles++;
+      if (cycles == timeout_cycles) begin
+        fail($sformatf(
+             "watchdog: %0d cycles, records done upstream %0d APB %0d of %0d",
+             cycles,
+             upstream_done,
+             apb_done,
+             stim.size()
+             ));
+        finish();
+      end
+    end
+  end
+
+`ifndef TB_NO_PROBES
+  // statistics of every event at the unit interface
+  always @(posedge clk) begin
+    if (rst_n && dut.stats_valid) begin
+      int k;
+      k = key(epoch_now, int'(dut.stats_ctx.seq));
+      if (stat_first.exists(k)) begin
+        for (int s = stat_first[k]; s < stat_first[k] + stat_count[k]; s++) begin
+          region_stats_t seen;
+          seen = dut.stats[stat_exp[s].region];
+          check(
+              int'(seen.total) == stat_exp[s].total && int'(seen.fallback) == stat_exp[s].fallback
+                && int'(seen.floored) == stat_exp[s].floored && int'(seen.median) == stat_exp[s].median,
+              $sformatf(
+              "event %0d region %0d: statistics total %0d fallback %0d floor %0d median %0d, expected %0d %0d %0d %0d",
+              dut.stats_ctx.seq,
+              stat_exp[s].region,
+              seen.total,
+              seen.fallback,
+              seen.floored,
+              seen.median,
+              stat_exp[s].total,
+              stat_exp[s].fallback,
+              stat_exp[s].floored,
+              stat_exp[s].median
+              ));
+        end
+      end
+    end
+  end
+`endif
+
+  // stream and APB rules at the ports
+  property held_until_ready(logic valid, logic ready, logic [BeatWidth+TuserWidth:0] payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
+  output_held :
+  assert property (held_until_ready(
+      m_axis_tvalid, m_axis_tready, {m_axis_tdata, m_axis_tlast, m_axis_tuser}
+  ))
+  else fail("m_axis beat not held until tready");
+
+  input_held :
+  assert property (held_until_ready(
+      s_axis_tvalid, s_axis_tready, {s_axis_tdata, s_axis_tlast, {TuserWidth{1'b0}}}
+  ))
+  else fail("s_axis beat not held until tready");
+
+  streams_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n && u_scoreboard.started |-> !s_axis_tready && !m_axis_tvalid)
+  else fail("stream active in core reset");
+
+  apb_response_known :
+  assert property (@(posedge pclk) disable iff (!presetn) psel && penable |-> !$isunknown(
+      pready
+  ) && (!pready || !$isunknown(
+      pslverr
+  )))
+  else fail("APB response unknown");
+
+  apb_read_data_known :
+  assert property (@(posedge pclk) disable iff (!presetn)
+      psel && penable && pready && !pwrite && !pslverr |-> !$isunknown(
+      prdata
+  ))
+  else fail("APB read data unknown");
+
+  apb_host_holds :
+  assert property (@(posedge pclk) disable iff (!presetn)
+      psel && !(penable && pready) |=> psel && penable && $stable(
+      {pwrite, paddr, pwdata, pstrb}
+  ))
+  else fail("APB request not held");
+
+endmodule
