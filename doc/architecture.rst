@@ -79,11 +79,11 @@ Schedule
    * - histogram fill, eight a cycle
      - 3
      - done 152
-   * - scan, eight bins a cycle, four regions in parallel; results latched
+   * - scan, eight bins a cycle, four regions in parallel, results latched
      - 16 + 5
-     - done 173
-   * - median fraction, moments, floor, reciprocal, gain
-     - 17
+     - median bin and left count 172, left sums 174 and 177
+   * - median fraction, moments, floor, reciprocal, gain, output register
+     - 18
      - results 190
    * - neutral alphas
      -
@@ -116,7 +116,7 @@ written at 123 to 138 and last read at 198, and event n+1 rewrites it from
 by the fill. The neutral copy in the weight unit is written at 139 to 154 and
 last read at 198, and event n+1 rewrites it from 225. The neutral alpha buffer
 is written at 174 to 181 and read at 191 to 198. The statistics results are
-latched at the end of the scan, so the next event's subtraction, from 174,
+latched at the end of the scan, so the next event's subtraction, from 177,
 never changes what the arithmetic reads.
 
 Unit interfaces
@@ -224,11 +224,14 @@ Four regions, each with 128 bins of 13-bit counts in flops, a running total and
 a count of events held. The history RAM (64 events of 64 entries of 10 bits:
 region, bin, valid) sits behind the RAM wrapper, is written eight entries a
 cycle at the fill and read for the subtraction, never in the same cycle. The
-subtraction of the leaving event runs two entries a cycle between the previous
-event's scan and this event's fill. The scan reads eight bins a cycle from bin
-0 with a running sum, finds the median bin, and gathers the left moments
-``A0``, ``A1`` and ``A2`` of the bins below it. Its results are latched, and a
-pipeline forms the median, ``N``, the floor test and the gain.
+subtraction reads one history word of eight entries a cycle from cycle 177 of
+the previous event and goes through the fill's bin update, so it is done by
+187. It follows the previous event's window and counts, and a restart found at
+the token clears the region before the fill. The scan reads eight bins a cycle
+from bin 0, finds the median bin, and keeps the running count and two running
+sums of it, which give ``A0`` and the moments about the median bin without
+multipliers. Its results are latched, and a pipeline forms the median, ``N``,
+the floor test and the gain.
 
 Weight
 ~~~~~~

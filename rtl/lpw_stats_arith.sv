@@ -1,0 +1,432 @@
+module lpw_stats_arith
+  import lpw_pkg::*;
+#(
+    parameter int unsigned SumWidth1  = HistCountWidth + BinWidth,
+    parameter int unsigned SumWidth2  = HistCountWidth + 2 * BinWidth,
+    parameter int unsigned StepWidth  = 6,
+    // steps at which the configuration and the scan results are first valid
+    parameter int unsigned StepConfig = 1,
+    parameter int unsigned StepScan   = 30
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [StepWidth-1:0] step,
+
+    // the cuts of the region are used by the weight unit only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input region_cfg_t        region_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        [15:0] chi_scale,
+
+    input logic [HistCountWidth-1:0] scan_total,
+    input logic [      BinWidth-1:0] median_bin,
+    input logic [HistCountWidth-1:0] median_count,
+    input logic [HistCountWidth-1:0] left_count,
+    input logic [     SumWidth1-1:0] left_sum1,
+    input logic [     SumWidth2-1:0] left_sum2,
+
+    output region_stats_t result
+);
+
+  localparam int unsigned WideWidth = 50;
+  localparam int unsigned LeadWidth = 6;
+  localparam int unsigned RecipWidth = 17;
+  localparam int unsigned ProductWidth = 46;
+  localparam int unsigned NormTop = 28;
+  localparam int unsigned FloorWidth = 68;
+  localparam int unsigned FloorSplit = 34;
+  localparam int unsigned QWidth = 11;
+  localparam int unsigned QMax = 1024;
+  localparam int unsigned SquareQWidth = 2 * QWidth;
+  // the count below the median bin is under half of the largest total
+  localparam int unsigned LeftWidth = HistCountWidth - 2;
+  localparam int unsigned B1Width = SumWidth1;
+  localparam int unsigned B1Half = B1Width / 2;
+  localparam int unsigned QqHalf = QWidth;
+
+  // schedule of the configuration path
+  localparam int unsigned StepFloor = StepConfig;
+  localparam int unsigned StepSquare = StepConfig + 1;
+  localparam int unsigned StepSquareSum = StepConfig + 2;
+  localparam int unsigned StepSquareLead = StepConfig + 3;
+  localparam int unsigned StepSquareIndex = StepConfig + 4;
+  localparam int unsigned StepRecipFloor = StepConfig + 5;
+  localparam int unsigned StepRecipFallback = StepConfig + 6;
+
+  // schedule of the measured path
+  localparam int unsigned StepIndex = StepScan;
+  localparam int unsigned StepRecipCount = StepScan + 1;
+  localparam int unsigned StepFraction = StepScan + 2;
+  localparam int unsigned StepFractionSum = StepScan + 3;
+  localparam int unsigned StepQ = StepScan + 4;
+  localparam int unsigned StepSquareQ = StepScan + 5;
+  localparam int unsigned StepProductQ = StepScan + 6;
+  localparam int unsigned StepSumQ = StepScan + 7;
+  localparam int unsigned StepPartialN = StepScan + 8;
+  localparam int unsigned StepN = StepScan + 9;
+  localparam int unsigned StepCompare = StepScan + 10;
+  localparam int unsigned StepFloored = StepScan + 11;
+  localparam int unsigned StepSelect = StepScan + 12;
+  localparam int unsigned StepGainPartial = StepScan + 13;
+  localparam int unsigned StepGainLow = StepScan + 14;
+  localparam int unsigned StepGainSum = StepScan + 15;
+  localparam int unsigned StepResult = StepScan + 16;
+
+  function automatic logic [LeadWidth-1:0] lead_one(input logic [WideWidth-1:0] value);
+    lead_one = '0;
+    for (int i = 0; i < WideWidth; i++) begin
+      if (value[i]) begin
+        lead_one = LeadWidth'(i);
+      end
+    end
+  endfunction
+
+  // the bits above the index are dropped by design
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [RecipStatBits-1:0] recip_index(input logic [WideWidth-1:0] value,
+                                                           input logic [LeadWidth-1:0] lead);
+    logic [WideWidth+RecipStatBits-1:0] shifted;
+    shifted = {value, {RecipStatBits{1'b0}}} >> lead;
+    recip_index = shifted[RecipStatBits-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic at(input logic [StepWidth-1:0] now, input logic [StepWidth-1:0] when);
+    at = now == when;
+  endfunction
+
+  logic [31:0] floor_square;
+  logic [31:0] fallback_square;
+  logic [LeadWidth-1:0] floor_lead;
+  logic [LeadWidth-1:0] fallback_lead;
+  logic [WideWidth-1:0] n_value;
+  logic [LeadWidth-1:0] n_lead;
+
+  // one reciprocal table, shared in time by the four look-ups of an event
+  logic [RecipStatBits-1:0] rom_index;
+  logic [RecipWidth-1:0] rom_value;
+  logic [RecipStatBits-1:0] floor_index;
+  logic [RecipStatBits-1:0] fallback_index;
+  logic [RecipStatBits-1:0] count_index;
+  logic [RecipStatBits-1:0] n_index;
+
+  always_comb begin
+    if (at(step, StepWidth'(StepRecipFloor))) begin
+      rom_index = floor_index;
+    end else if (at(step, StepWidth'(StepRecipFallback))) begin
+      rom_index = fallback_index;
+    end else if (at(step, StepWidth'(StepRecipCount))) begin
+      rom_index = count_index;
+    end else begin
+      rom_index = n_index;
+    end
+  end
+
+  // indices are reset to keep the table input known between events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      floor_index <= '0;
+      fallback_index <= '0;
+      count_index <= '0;
+      n_index <= '0;
+    end else begin
+      if (at(step, StepWidth'(StepSquareIndex))) begin
+        floor_index <= recip_index(WideWidth'(floor_square), floor_lead);
+        fallback_index <= recip_index(WideWidth'(fallback_square), fallback_lead);
+      end
+      if (at(step, StepWidth'(StepIndex))) begin
+        count_index <= recip_index(WideWidth'(median_count), lead_one(WideWidth'(median_count)));
+      end
+      if (at(step, StepWidth'(StepFloored))) begin
+        n_index <= recip_index(n_value, n_lead);
+      end
+    end
+  end
+
+  lpw_recip10_rom u_recip (
+      .index(rom_index),
+      .value(rom_value)
+  );
+
+  // floor and fallback rms, their squares and reciprocals
+  logic [15:0] floor_rms;
+  logic [15:0] fallback_rms;
+  logic [23:0] floor_square_low;
+  logic [23:0] floor_square_high;
+  logic [23:0] fallback_square_low;
+  logic [23:0] fallback_square_high;
+  logic [LeadWidth-1:0] chi_lead;
+  logic [RecipWidth-1:0] floor_recip;
+  logic [RecipWidth-1:0] fallback_recip;
+  logic [NormTop:0] chi_norm;
+
+  always_ff @(posedge clk) begin
+    if (at(step, StepWidth'(StepFloor))) begin
+      floor_rms <= (region_cfg.rms_floor == '0) ? 16'd1 : region_cfg.rms_floor;
+      if (region_cfg.fallback_rms > region_cfg.rms_floor && region_cfg.fallback_rms > 16'd1) begin
+        fallback_rms <= region_cfg.fallback_rms;
+      end else begin
+        fallback_rms <= (region_cfg.rms_floor == '0) ? 16'd1 : region_cfg.rms_floor;
+      end
+      chi_lead <= lead_one(WideWidth'(chi_scale));
+    end
+    if (at(step, StepWidth'(StepSquare))) begin
+      floor_square_low <= floor_rms * floor_rms[7:0];
+      floor_square_high <= floor_rms * floor_rms[15:8];
+      fallback_square_low <= fallback_rms * fallback_rms[7:0];
+      fallback_square_high <= fallback_rms * fallback_rms[15:8];
+      chi_norm <= (NormTop + 1)'(chi_scale) << (LeadWidth'(NormTop) - chi_lead);
+    end
+    if (at(step, StepWidth'(StepSquareSum))) begin
+      floor_square <= 32'(floor_square_low) + {floor_square_high, 8'b0};
+      fallback_square <= 32'(fallback_square_low) + {fallback_square_high, 8'b0};
+    end
+    if (at(step, StepWidth'(StepSquareLead))) begin
+      floor_lead <= lead_one(WideWidth'(floor_square));
+      fallback_lead <= lead_one(WideWidth'(fallback_square));
+    end
+    if (at(step, StepWidth'(StepRecipFloor))) begin
+      floor_recip <= rom_value;
+    end
+    if (at(step, StepWidth'(StepRecipFallback))) begin
+      fallback_recip <= rom_value;
+    end
+  end
+
+  // median fraction q from the count of the median bin
+  logic [HistCountWidth:0] numerator;
+  logic [LeadWidth-1:0] count_lead;
+  logic [RecipWidth-1:0] count_recip;
+  logic [HistCountWidth+8:0] fraction_low;
+  logic [HistCountWidth+RecipWidth-8:0] fraction_high;
+  logic [HistCountWidth+RecipWidth:0] fraction_product;
+  logic [QWidth-1:0] q;
+  logic [LeftWidth-1:0] a0;
+  logic fallback;
+
+  always_ff @(posedge clk) begin
+    if (at(step, StepWidth'(StepIndex))) begin
+      numerator <= {1'b0, scan_total} - {left_count, 1'b0};
+      count_lead <= lead_one(WideWidth'(median_count));
+      fallback <= scan_total == '0 || scan_total < region_cfg.min_entries;
+      a0 <= left_count[LeftWidth-1:0];
+    end
+    if (at(step, StepWidth'(StepRecipCount))) begin
+      count_recip <= rom_value;
+    end
+    if (at(step, StepWidth'(StepFraction))) begin
+      fraction_low  <= numerator * count_recip[7:0];
+      fraction_high <= numerator * count_recip[RecipWidth-1:8];
+    end
+    if (at(step, StepWidth'(StepFractionSum))) begin
+      fraction_product <= ($bits(fraction_product))'(fraction_low) + {fraction_high, 8'b0};
+    end
+    if (at(step, StepWidth'(StepQ))) begin
+      logic [HistCountWidth+RecipWidth:0] shifted;
+      shifted = fraction_product >> (count_lead + LeadWidth'(8));
+      q <= (shifted > ($bits(shifted))'(QMax)) ? QWidth'(QMax) : QWidth'(shifted);
+    end
+  end
+
+  // floor test operand floor^2 A0 2^(22 - 2s), and the gain numerator chi_scale A0
+  logic [3:0][LeftWidth+7:0] floor_part;
+  logic [LeftWidth+15:0] floor_low;
+  logic [LeftWidth+15:0] floor_high;
+  logic [LeftWidth+31:0] floor_product;
+  logic [FloorWidth-1:0] floor_limit;
+  logic [1:0][LeftWidth+7:0] measured_part;
+  logic [NormTop:0] measured_p;
+  logic [NormTop:0] measured_norm;
+  logic [LeadWidth-1:0] measured_lead;
+
+  always_ff @(posedge clk) begin
+    if (at(step, StepWidth'(StepRecipCount))) begin
+      for (int i = 0; i < 4; i++) begin
+        floor_part[i] <= floor_square[8*i+:8] * a0;
+      end
+      measured_part[0] <= chi_scale[7:0] * a0;
+      measured_part[1] <= chi_scale[15:8] * a0;
+    end
+    if (at(step, StepWidth'(StepFraction))) begin
+      floor_low  <= (LeftWidth + 16)'(floor_part[0]) + {floor_part[1], 8'b0};
+      floor_high <= (LeftWidth + 16)'(floor_part[2]) + {floor_part[3], 8'b0};
+      measured_p <= (NormTop + 1)'(measured_part[0]) + (NormTop + 1)'({measured_part[1], 8'b0});
+    end
+    if (at(step, StepWidth'(StepFractionSum))) begin
+      floor_product <= (LeftWidth + 32)'(floor_low) + {floor_high, 16'b0};
+      measured_lead <= lead_one(WideWidth'(measured_p));
+    end
+    if (at(step, StepWidth'(StepQ))) begin
+      floor_limit   <= FloorWidth'(floor_product) << (6'd22 - 6'({region_cfg.width_shift, 1'b0}));
+      measured_norm <= measured_p << (LeadWidth'(NormTop) - measured_lead);
+    end
+  end
+
+  // median and N. with B1 = 2 C1 - A0 and B2 = 8 (C2 - C1) + A0, the moments
+  // about the median bin, N = B2 2^20 + q B1 2^12 + q^2 A0 4 exactly.
+  logic [B1Width-1:0] left_b1;
+  logic [SumWidth2-1:0] left_b21;
+  logic [SumWidth2:0] left_b2;
+  logic [SquareQWidth-1:0] q_square;
+  logic [QWidth+B1Half-1:0] q_b1_low;
+  logic [QWidth+B1Width-B1Half-1:0] q_b1_high;
+  logic [QWidth+B1Width-1:0] q_b1;
+  logic [QqHalf+LeftWidth-1:0] q_square_a0_low;
+  logic [SquareQWidth-QqHalf+LeftWidth-1:0] q_square_a0_high;
+  logic [SquareQWidth+LeftWidth-1:0] q_square_a0;
+  logic [WideWidth-3:0] partial_n;
+  logic [BinWidth+MedianFracBits+7:0] median_fraction;
+  logic [BinWidth+MedianFracBits+7-MedianFracBits:0] median_rounded;
+  logic signed [MedianWidth-1:0] median_measured;
+
+  always_ff @(posedge clk) begin
+    if (at(step, StepWidth'(StepQ))) begin
+      left_b1 <= B1Width'({left_sum1, 1'b0} - (SumWidth1 + 1)'(a0));
+    end
+    if (at(step, StepWidth'(StepSquareQ))) begin
+      q_square <= q * q;
+      q_b1_low <= q * left_b1[B1Half-1:0];
+      q_b1_high <= q * left_b1[B1Width-1:B1Half];
+      median_fraction <= (($bits(
+          median_fraction
+      ))'({median_bin, 10'b0}) + ($bits(
+          median_fraction
+      ))'(q)) << region_cfg.width_shift;
+      left_b21 <= left_sum2 - SumWidth2'(left_sum1);
+    end
+    if (at(step, StepWidth'(StepProductQ))) begin
+      q_square_a0_low <= q_square[QqHalf-1:0] * a0;
+      q_square_a0_high <= q_square[SquareQWidth-1:QqHalf] * a0;
+      q_b1 <= ($bits(q_b1))'(q_b1_low) + {q_b1_high, B1Half'(0)};
+      median_rounded <= ($bits(median_rounded))'((median_fraction + 25'd512) >> MedianFracBits);
+      left_b2 <= (SumWidth2 + 1)'({left_b21, 3'b0} + (SumWidth2 + 3)'(a0));
+    end
+    if (at(step, StepWidth'(StepSumQ))) begin
+      q_square_a0 <= ($bits(q_square_a0))'(q_square_a0_low) + {q_square_a0_high, QqHalf'(0)};
+      median_measured <= MedianWidth'(region_cfg.offset) + $signed(MedianWidth'(median_rounded));
+    end
+    if (at(step, StepWidth'(StepPartialN))) begin
+      partial_n <= (WideWidth - 2)'({q_b1, 10'b0}) + (WideWidth - 2)'(q_square_a0);
+    end
+    if (at(step, StepWidth'(StepN))) begin
+      n_value <= WideWidth'({left_b2, 20'b0}) + {partial_n, 2'b0};
+    end
+  end
+
+  // floor test
+  logic [FloorWidth-FloorSplit-1:0] n_high;
+  logic high_less;
+  logic high_equal;
+  logic low_less;
+  logic floored;
+
+  assign n_high = (FloorWidth - FloorSplit)'(n_value >> FloorSplit);
+
+  always_ff @(posedge clk) begin
+    if (at(step, StepWidth'(StepCompare))) begin
+      high_less <= n_high < floor_limit[FloorWidth-1:FloorSplit];
+      high_equal <= n_high == floor_limit[FloorWidth-1:FloorSplit];
+      low_less <= n_value[FloorSplit-1:0] < floor_limit[FloorSplit-1:0];
+      n_lead <= lead_one(n_value);
+    end
+    if (at(step, StepWidth'(StepFloored))) begin
+      floored <= !fallback && (a0 == '0 || high_less || (high_equal && low_less));
+    end
+  end
+
+  // gain from P 2^E / D, with P normalized to a leading one in bit NormTop
+  logic [LeadWidth-1:0] d_lead;
+  logic [LeadWidth-1:0] p_lead;
+  logic [RecipWidth-1:0] d_recip;
+  logic [31:0] p_norm;
+  logic [4:0] e_value;
+  logic [3:0][RecipWidth+7:0] gain_part;
+  logic [RecipWidth+15:0] gain_low;
+  logic [RecipWidth+15:0] gain_high;
+  logic [ProductWidth-1:0] gain_product;
+  logic signed [MedianWidth-1:0] median_final;
+  logic fallback_final;
+  logic floored_final;
+
+  always_ff @(posedge clk) begin
+    if (at(step, StepWidth'(StepSelect))) begin
+      fallback_final <= fallback;
+      floored_final  <= floored;
+      if (fallback) begin
+        d_lead <= fallback_lead;
+        d_recip <= fallback_recip;
+        p_lead <= chi_lead;
+        p_norm <= 32'(chi_norm);
+        e_value <= '0;
+        median_final <= MedianWidth'(region_cfg.fallback_median);
+      end else if (floored) begin
+        d_lead <= floor_lead;
+        d_recip <= floor_recip;
+        p_lead <= chi_lead;
+        p_norm <= 32'(chi_norm);
+        e_value <= '0;
+        median_final <= median_measured;
+      end else begin
+        d_lead <= n_lead;
+        d_recip <= rom_value;
+        p_lead <= measured_lead;
+        p_norm <= 32'(measured_norm);
+        e_value <= 5'd22 - {1'b0, region_cfg.width_shift, 1'b0};
+        median_final <= median_measured;
+      end
+    end
+    if (at(step, StepWidth'(StepGainPartial))) begin
+      for (int i = 0; i < 4; i++) begin
+        gain_part[i] <= ($bits(gain_part[i]))'(p_norm[8*i+:8] * d_recip);
+      end
+    end
+    if (at(step, StepWidth'(StepGainLow))) begin
+      gain_low  <= ($bits(gain_low))'(gain_part[0]) + {gain_part[1], 8'b0};
+      gain_high <= ($bits(gain_high))'(gain_part[2]) + {gain_part[3], 8'b0};
+    end
+    if (at(step, StepWidth'(StepGainSum))) begin
+      gain_product <= ProductWidth'(gain_low) + ProductWidth'({gain_high, 16'b0});
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result <= '0;
+    end else if (at(step, StepWidth'(StepResult))) begin
+      logic top;
+      top = gain_product[ProductWidth-1];
+      result.median <= median_final;
+      result.total <= scan_total;
+      result.fallback <= fallback_final;
+      result.floored <= floored_final;
+      if (chi_scale == '0) begin
+        result.gain_zero <= 1'b1;
+        result.gain_sig  <= '0;
+        result.gain_exp  <= '0;
+      end else begin
+        result.gain_zero <= 1'b0;
+        result.gain_sig <= top ? gain_product[ProductWidth-1-:GainSigWidth]
+            : gain_product[ProductWidth-2-:GainSigWidth];
+        result.gain_exp <= signed'({2'b0, p_lead}) + signed'(8'(top)) - 8'sd17
+            - signed'({2'b0, d_lead}) + signed'({3'b0, e_value});
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) at(
+      step, StepWidth'(StepIndex)
+  ) |-> left_count < HistCountWidth'(1 << LeftWidth));
+  assert property (@(posedge clk) disable iff (!rst_n) at(
+      step, StepWidth'(StepFraction)
+  ) && !fallback |-> numerator >= 1 && numerator <= 2 * median_count);
+  assert property (@(posedge clk) disable iff (!rst_n) at(
+      step, StepWidth'(StepSelect)
+  ) && !fallback && !floored |-> n_value != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) at(
+      step, StepWidth'(StepResult)
+  ) && chi_scale != '0 |-> gain_product[ProductWidth-1-:2] != 2'b00);
+`endif
+
+endmodule
