@@ -593,11 +593,11 @@ plus 16 ``clk`` cycles after ``rst_n`` rises. The first access after that is
 performed normally.
 
 An APB reset alone abandons the access in flight on the APB side and leaves the
-datapath, the configuration and the tables untouched. An access started after
-the APB reset ends is performed normally. Until the two halves of the bridge
-agree on their state again, which takes at most 16 ``pclk`` plus 16 ``clk``
-cycles after ``presetn`` rises, an access is either held with ``pready`` low
-or answered with PSLVERR and not performed. An access that had
+datapath, the configuration and the tables untouched. While ``presetn`` is low, ``pready``, ``pslverr``
+and ``prdata`` are low. Until the two halves of the bridge agree on their
+state again, which takes at most 16 ``pclk`` plus 16 ``clk`` cycles after
+``presetn`` rises, an access is answered with PSLVERR and not performed. Later
+accesses are performed normally. An access that had
 already reached the core is performed exactly once. No access is ever
 performed twice or without a request, and an access started after the APB
 reset ends is never answered with the result of an earlier one.

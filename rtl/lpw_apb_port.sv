@@ -1,0 +1,227 @@
+module lpw_apb_port
+  import lpw_control_pkg::*;
+(
+    input logic pclk,
+    input logic presetn_async,
+    input logic rst_n_async,
+
+    input  logic                 psel,
+    input  logic                 penable,
+    input  logic                 pwrite,
+    input  logic [AddrWidth-1:0] paddr,
+    input  logic [DataWidth-1:0] pwdata,
+    input  logic [StrbWidth-1:0] pstrb,
+    output logic [DataWidth-1:0] prdata,
+    output logic                 pready,
+    output logic                 pslverr,
+
+    output logic                 req_phase,
+    output logic                 resync_req,
+    output logic                 req_write,
+    output logic [AddrWidth-1:0] req_addr,
+    output logic [DataWidth-1:0] req_wdata,
+    output logic [StrbWidth-1:0] req_strb,
+    input  logic                 ack_phase,
+    input  logic                 resync_ack,
+    input  logic [DataWidth-1:0] rsp_rdata,
+    input  logic                 rsp_error
+);
+
+  typedef enum logic [1:0] {
+    PortSyncUp = 2'd0,
+    PortSyncDown = 2'd1,
+    PortIdle = 2'd2,
+    PortWait = 2'd3
+  } port_state_e;
+
+  logic preset_n;
+  logic core_reset_n;
+  logic core_live;
+  logic ack_seen;
+  logic resync_ack_seen;
+
+  port_state_e state;
+  port_state_e state_next;
+  logic setup;
+  logic access;
+  logic issue;
+  logic answer_core;
+  logic answer_refuse;
+
+  // resets and core state
+  lpw_reset_sync u_preset_sync (
+      .clk(pclk),
+      .arst_n(presetn_async),
+      .rst_n(preset_n)
+  );
+
+  lpw_reset_sync u_core_reset_sync (
+      .clk(pclk),
+      .arst_n(rst_n_async),
+      .rst_n(core_reset_n)
+  );
+
+  // the core reset state asserts asynchronously, so two more flops give every
+  // pclk decision one clean value
+  lpw_sync #(
+      .WIDTH(1),
+      .STAGES(2),
+      .RESET_VALUE(1'b0)
+  ) u_core_live_sync (
+      .clk(pclk),
+      .rst_n(preset_n),
+      .d(core_reset_n),
+      .q(core_live)
+  );
+
+  // three stages, so a core reset is always seen no later than the
+  // acknowledge change that the reset causes
+  lpw_sync #(
+      .WIDTH(1),
+      .STAGES(3),
+      .RESET_VALUE(1'b0)
+  ) u_ack_sync (
+      .clk(pclk),
+      .rst_n(preset_n),
+      .d(ack_phase),
+      .q(ack_seen)
+  );
+
+  lpw_sync #(
+      .WIDTH(1),
+      .STAGES(2),
+      .RESET_VALUE(1'b0)
+  ) u_resync_ack_sync (
+      .clk(pclk),
+      .rst_n(preset_n),
+      .d(resync_ack),
+      .q(resync_ack_seen)
+  );
+
+  // transfer phases
+  assign setup = psel && !penable;
+  assign access = psel && penable;
+  assign issue = (state == PortIdle) && core_live && setup && !pready;
+  assign answer_core = (state == PortWait) && core_live && (ack_seen == req_phase);
+  assign answer_refuse = ((state == PortWait) && !core_live) ||
+      ((state != PortWait) && psel && !issue);
+
+  always_comb begin
+    state_next = state;
+    unique case (state)
+      PortSyncUp: begin
+        if (core_live && resync_ack_seen) begin
+          state_next = PortSyncDown;
+        end
+      end
+      PortSyncDown: begin
+        if (!core_live) begin
+          state_next = PortSyncUp;
+        end else if (!resync_ack_seen) begin
+          state_next = PortIdle;
+        end
+      end
+      PortIdle: begin
+        if (!core_live) begin
+          state_next = PortSyncUp;
+        end else if (issue) begin
+          state_next = PortWait;
+        end
+      end
+      PortWait: begin
+        if (!core_live) begin
+          state_next = PortSyncUp;
+        end else if (answer_core) begin
+          state_next = PortIdle;
+        end
+      end
+      default: state_next = PortSyncUp;
+    endcase
+  end
+
+  always_ff @(posedge pclk or negedge preset_n) begin
+    if (!preset_n) begin
+      state <= PortSyncUp;
+      resync_req <= 1'b1;
+      req_phase <= 1'b0;
+    end else begin
+      state <= state_next;
+      resync_req <= (state_next == PortSyncUp);
+      if (issue) begin
+        req_phase <= !req_phase;
+      end
+    end
+  end
+
+  // request payload, kept through an APB reset so the core never sees it change
+  // while a request is crossing
+  always_ff @(posedge pclk) begin
+    if (issue) begin
+      req_write <= pwrite;
+      req_addr  <= paddr;
+      req_wdata <= pwdata;
+      req_strb  <= pstrb;
+    end
+  end
+
+  // response
+  always_ff @(posedge pclk or negedge preset_n) begin
+    if (!preset_n) begin
+      pready  <= 1'b0;
+      pslverr <= 1'b0;
+      prdata  <= '0;
+    end else if (pready) begin
+      pready  <= 1'b0;
+      pslverr <= 1'b0;
+      prdata  <= '0;
+    end else if (answer_core) begin
+      pready  <= 1'b1;
+      pslverr <= rsp_error;
+      prdata  <= rsp_error ? '0 : rsp_rdata;
+    end else if (answer_refuse) begin
+      pready  <= 1'b1;
+      pslverr <= 1'b1;
+      prdata  <= '0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // slave rules
+  assert property (@(posedge pclk) disable iff (!preset_n) pready |-> access);
+  assert property (@(posedge pclk) disable iff (!preset_n) pslverr |-> pready);
+  assert property (@(posedge pclk) disable iff (!preset_n) (prdata != '0) |-> pready && !pwrite);
+
+  // master rules
+  assert property (@(posedge pclk) disable iff (!preset_n) setup |=> access);
+  assert property (@(posedge pclk) disable iff (!preset_n) access && !pready |=> access && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ));
+  assert property (@(posedge pclk) disable iff (!preset_n) penable |-> psel);
+
+  // handshake
+  assert property (@(posedge pclk) disable iff (!preset_n) $changed(
+      req_phase
+  ) |-> $past(
+      state
+  ) == PortIdle);
+  assert property (@(posedge pclk) disable iff (!preset_n)
+      (state == PortWait) |-> (req_phase != ack_seen) || answer_core || !core_live);
+  assert property (@(posedge pclk) disable iff (!preset_n)
+      (state == PortIdle) && core_live |-> req_phase == ack_seen);
+  assert property (@(posedge pclk) disable iff (!preset_n) issue |-> !resync_req);
+  assert property (@(posedge pclk) disable iff (!preset_n) (state == PortWait) && $past(
+      state == PortWait
+  ) |-> $stable(
+      req_addr
+  ) && $stable(
+      req_wdata
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,171 @@
+module lpw_control
+  import lpw_pkg::*;
+  import lpw_control_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic rst_n_async,
+    input logic pclk,
+    input logic presetn_async,
+
+    input  logic                 psel,
+    input  logic                 penable,
+    input  logic                 pwrite,
+    input  logic [AddrWidth-1:0] paddr,
+    input  logic [DataWidth-1:0] pwdata,
+    input  logic [StrbWidth-1:0] pstrb,
+    input  logic [          2:0] pprot,
+    output logic [DataWidth-1:0] prdata,
+    output logic                 pready,
+    output logic                 pslverr,
+
+    input logic                event_start,
+    input logic [SeqWidth-1:0] event_seq,
+
+    input logic                         stats_valid,
+    input logic          [SeqWidth-1:0] stats_seq,
+    input region_stats_t [ Regions-1:0] stats,
+
+    input ingest_count_t ingest_count,
+    input weight_count_t weight_count,
+    input egress_count_t egress_count,
+
+    output cfg_t                                                 cfg_next,
+    output logic [CdfBanks-1:0][CdfEntries-1:0][WeightWidth-1:0] cdf_table
+);
+
+  // bridge crossing
+  logic req_phase;
+  logic resync_req;
+  logic req_write;
+  logic [AddrWidth-1:0] req_addr;
+  logic [DataWidth-1:0] req_wdata;
+  logic [StrbWidth-1:0] req_strb;
+  logic ack_phase;
+  logic resync_ack;
+  logic [DataWidth-1:0] rsp_rdata;
+  logic rsp_error;
+
+  // register access
+  logic reg_valid;
+  logic reg_write;
+  logic [AddrWidth-1:0] reg_addr;
+  logic [DataWidth-1:0] reg_wdata;
+  logic [StrbWidth-1:0] reg_strb;
+  logic [DataWidth-1:0] reg_rdata;
+  logic reg_error;
+
+  // tables and counters
+  logic cdf_write;
+  logic cdf_write_bank;
+  logic [CdfIndexWidth-1:0] cdf_write_index;
+  logic [WeightWidth-1:0] cdf_write_data;
+  logic [CdfBanks-1:0] cdf_valid;
+  logic [CdfBanks-1:0] cdf_in_flight;
+  logic counter_clear;
+  logic [CounterSlots-1:0][CountValueWidth-1:0] counter_value;
+
+  // protection type has no meaning here
+  logic unused_pprot;
+  assign unused_pprot = ^pprot;
+
+  lpw_apb_port u_apb_port (
+      .pclk(pclk),
+      .presetn_async(presetn_async),
+      .rst_n_async(rst_n_async),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .req_phase(req_phase),
+      .resync_req(resync_req),
+      .req_write(req_write),
+      .req_addr(req_addr),
+      .req_wdata(req_wdata),
+      .req_strb(req_strb),
+      .ack_phase(ack_phase),
+      .resync_ack(resync_ack),
+      .rsp_rdata(rsp_rdata),
+      .rsp_error(rsp_error)
+  );
+
+  lpw_apb_core u_apb_core (
+      .clk(clk),
+      .rst_n(rst_n),
+      .presetn_async(presetn_async),
+      .req_phase(req_phase),
+      .resync_req(resync_req),
+      .req_write(req_write),
+      .req_addr(req_addr),
+      .req_wdata(req_wdata),
+      .req_strb(req_strb),
+      .ack_phase(ack_phase),
+      .resync_ack(resync_ack),
+      .rsp_rdata(rsp_rdata),
+      .rsp_error(rsp_error),
+      .reg_valid(reg_valid),
+      .reg_write(reg_write),
+      .reg_addr(reg_addr),
+      .reg_wdata(reg_wdata),
+      .reg_strb(reg_strb),
+      .reg_rdata(reg_rdata),
+      .reg_error(reg_error)
+  );
+
+  lpw_regfile u_regfile (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_valid(reg_valid),
+      .reg_write(reg_write),
+      .reg_addr(reg_addr),
+      .reg_wdata(reg_wdata),
+      .reg_strb(reg_strb),
+      .reg_rdata(reg_rdata),
+      .reg_error(reg_error),
+      .event_start(event_start),
+      .event_seq(event_seq),
+      .stats_valid(stats_valid),
+      .stats_seq(stats_seq),
+      .stats(stats),
+      .cfg_next(cfg_next),
+      .cdf_table(cdf_table),
+      .cdf_valid(cdf_valid),
+      .cdf_in_flight(cdf_in_flight),
+      .cdf_write(cdf_write),
+      .cdf_write_bank(cdf_write_bank),
+      .cdf_write_index(cdf_write_index),
+      .cdf_write_data(cdf_write_data),
+      .counter_value(counter_value),
+      .counter_clear(counter_clear)
+  );
+
+  lpw_cdf_banks u_cdf_banks (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write(cdf_write),
+      .write_bank(cdf_write_bank),
+      .write_index(cdf_write_index),
+      .write_data(cdf_write_data),
+      .event_start(event_start),
+      .event_bank(cfg_next.cdf_bank),
+      .table_data(cdf_table),
+      .valid(cdf_valid),
+      .in_flight(cdf_in_flight)
+  );
+
+  lpw_counters u_counters (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(counter_clear),
+      .ingest_count(ingest_count),
+      .weight_count(weight_count),
+      .egress_count(egress_count),
+      .value(counter_value)
+  );
+
+endmodule
