@@ -11,6 +11,7 @@ COVERAGE ?= 0
 export UNIT_SEEDS TEST_TIMEOUT COVERAGE
 
 include tools/tools.mk
+include dv/coverage/coverage.mk
 
 .PHONY: ci ci-tools filelists lint test test-unit test-top elab header synth accuracy cases pnr clean
 

@@ -207,6 +207,22 @@ def case_pileup(pileup, regions=False):
     return build
 
 
+def case_regions3(case):
+    rng = case.rng
+    case.write(ADDR_REGIONS, 2)
+    case.write(ADDR_WINDOW, 4)
+    for region in range(3):
+        case.write(region_address(region, REG_MIN_ENTRIES), 4)
+    case.comment("region 2 always falls back, with a zero fallback RMS and a zero floor")
+    case.write(region_address(2, REG_MIN_ENTRIES), 8191)
+    case.write(region_address(2, REG_FALLBACK), 1024)
+    case.write(region_address(2, REG_RMS_FLOOR), 0)
+    case.apply()
+    for _ in range(10):
+        words = ev.physics_event(rng, 140)
+        case.event(words, idle=int(rng.choice([0, 0, 5])))
+
+
 def case_corners(case):
     rng = case.rng
     case.comment("no primary-vertex charged: every alpha is the sentinel")
@@ -595,6 +611,7 @@ CASES = [
     ("pu60", 60, case_pileup(60)),
     ("pu140", 140, case_pileup(140, regions=True)),
     ("pu200", 200, case_pileup(200)),
+    ("regions3", 12, case_regions3),
     ("corners", 4, case_corners),
     ("window", 5, case_window),
     ("dr3", 6, case_dr3),
