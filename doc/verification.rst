@@ -161,11 +161,28 @@ Tests
      - mixed
      - 600 of 2,000 cycles stalled
      - Whole-event drops under long stalls and their counters.
+   * - mixed_short_stall
+     - mixed
+     - 120 of 300 cycles stalled
+     - Short stalls that delay events without dropping them.
+   * - full_rate_random
+     - full_rate
+     - random 95 %
+     - Full events back to back with a consumer that is sometimes not ready.
    * - pu60, pu140, pu200
      - pu60, pu140, pu200
      - random 80, 60, 90 %
      - Generated physics events. pu140 uses four regions and a ``pclk``
        equal to ``clk``.
+   * - pu200_stall
+     - pu200
+     - 500 of 1,500 cycles stalled
+     - Drops of full physics events.
+   * - regions3
+     - regions3
+     - random 85 %
+     - Three regions, one of which always takes its fallback with a zero
+       fallback RMS and a zero floor.
    * - corners
      - corners
      - always
@@ -231,7 +248,7 @@ The testbench prints every cover point with its count as
      - random and stall tests
    * - ``regions_1`` to ``regions_4``
      - region count of an event
-     - pu140 (4), regs (2), others (1); no case uses three
+     - pu140 (4), regions3 (3), regs (2), others (1)
    * - ``core_reset``, ``apb_reset``, ``core_reset_forgets_events``
      - resets with events in flight
      - resets
