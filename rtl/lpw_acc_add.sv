@@ -4,21 +4,23 @@ module lpw_acc_add
     input  logic clk,
     input  acc_t a,
     input  acc_t b,
+    input  logic restart,
     output acc_t sum
 );
 
   localparam int unsigned SigWidth = AccManWidth + 1;
   localparam int unsigned ShiftLimit = SigWidth;
+  localparam int unsigned DiffWidth = ExpWidth + 1;
 
   logic a_zero;
   logic b_zero;
   logic a_larger;
-  logic [ExpWidth-1:0] a_minus_b;
+  logic b_larger;
+  logic [DiffWidth-1:0] a_minus_b;
   logic [ExpWidth-1:0] b_minus_a;
-  logic [ExpWidth-1:0] distance;
-  logic [AccManWidth-1:0] small_man;
-  logic [SigWidth-1:0] small_sig;
-  logic small_present;
+  // kept apart so that each operand gets its own shifter, with no choice ahead of it
+  (* keep *) logic [SigWidth-1:0] a_shifted;
+  (* keep *) logic [SigWidth-1:0] b_shifted;
 
   logic result_zero;
   logic [ExpWidth-1:0] large_exp;
@@ -27,27 +29,42 @@ module lpw_acc_add
 
   logic [SigWidth:0] total;
 
-  // align
+  // both alignments in parallel with the compare
   always_comb begin
     a_zero = a.exp == '0;
     b_zero = b.exp == '0;
-    a_minus_b = a.exp - b.exp;
+    a_minus_b = {1'b0, a.exp} - {1'b0, b.exp};
     b_minus_a = b.exp - a.exp;
-    a_larger = b_zero || (!a_zero && a.exp >= b.exp);
-    distance = a_larger ? a_minus_b : b_minus_a;
-    small_man = a_larger ? b.man : a.man;
-    small_present = !a_zero && !b_zero;
-    small_sig = {1'b1, small_man};
+    b_larger = a_minus_b[ExpWidth];
+    a_larger = b_zero || (!a_zero && !b_larger);
+    if (a_minus_b[ExpWidth-1:0] >= ExpWidth'(ShiftLimit)) begin
+      b_shifted = '0;
+    end else begin
+      b_shifted = {1'b1, b.man} >> a_minus_b[ExpWidth-1:0];
+    end
+    if (b_minus_a >= ExpWidth'(ShiftLimit)) begin
+      a_shifted = '0;
+    end else begin
+      a_shifted = {1'b1, a.man} >> b_minus_a;
+    end
   end
 
+  // a restart takes b as zero, so the result is a
   always_ff @(posedge clk) begin
-    result_zero <= a_zero && b_zero;
-    large_exp   <= a_larger ? a.exp : b.exp;
-    large_man   <= a_larger ? a.man : b.man;
-    if (!small_present || distance >= ExpWidth'(ShiftLimit)) begin
+    if (restart) begin
+      result_zero <= a_zero;
+      large_exp   <= a.exp;
+      large_man   <= a.man;
       aligned_sig <= '0;
     end else begin
-      aligned_sig <= small_sig >> distance;
+      result_zero <= a_zero && b_zero;
+      large_exp   <= a_larger ? a.exp : b.exp;
+      large_man   <= a_larger ? a.man : b.man;
+      if (a_zero || b_zero) begin
+        aligned_sig <= '0;
+      end else begin
+        aligned_sig <= b_larger ? a_shifted : b_shifted;
+      end
     end
   end
 

@@ -6,6 +6,7 @@ module lpw_acc_lane
     input  logic                     clk,
     input  logic                     rst_n,
     input  term_t [RefsPerCycle-1:0] terms,
+    input  logic                     term_valid,
     input  logic                     term_first,
     input  logic                     term_last,
     output acc_t  [    Partials-1:0] handoff
@@ -13,51 +14,59 @@ module lpw_acc_lane
 
   localparam int unsigned TermPad = AccManWidth - TermManWidth;
 
-  logic first_delayed;
+  logic valid_delayed;
   logic last_delayed;
   logic last_delayed_twice;
-  logic fresh;
+  logic [RefsPerCycle-1:0] fresh;
 
   // local copies of the phase marks
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      first_delayed <= 1'b0;
+      valid_delayed <= 1'b0;
       last_delayed <= 1'b0;
       last_delayed_twice <= 1'b0;
     end else begin
-      first_delayed <= term_first;
+      valid_delayed <= term_valid;
       last_delayed <= term_last;
       last_delayed_twice <= last_delayed;
     end
   end
 
-  assign fresh = term_first || first_delayed;
+  // A partial restarts after the last term of a phase and after an idle cycle,
+  // whose term is zero. Both are known a cycle early, so each adder sees a local
+  // flop instead of the broadcast first mark.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh <= '1;
+    end else begin
+      fresh <= {RefsPerCycle{term_last || last_delayed || !term_valid}};
+    end
+  end
 
   for (genvar stream = 0; stream < RefsPerCycle; stream++) begin : g_stream
     acc_t addend;
-    acc_t feedback;
-    acc_t sum;
+    acc_t result;
     acc_t even_partial;
     acc_t odd_partial;
 
     // two partials share the adder and alternate in its two stages
-    assign addend   = '{exp: terms[stream].exp, man: {terms[stream].man, TermPad'(0)}};
-    assign feedback = fresh ? '0 : sum;
+    assign addend = '{exp: terms[stream].exp, man: {terms[stream].man, TermPad'(0)}};
 
     lpw_acc_add u_add (
         .clk(clk),
-        .a  (addend),
-        .b  (feedback),
-        .sum(sum)
+        .a(addend),
+        .b(result),
+        .restart(fresh[stream]),
+        .sum(result)
     );
 
     // hand-off of the even partial, then the odd one
     always_ff @(posedge clk) begin
       if (last_delayed) begin
-        even_partial <= sum;
+        even_partial <= result;
       end
       if (last_delayed_twice) begin
-        odd_partial <= sum;
+        odd_partial <= result;
       end
     end
 
@@ -66,10 +75,24 @@ module lpw_acc_lane
   end
 
 `ifndef SYNTHESIS
+  logic first_delayed;
+
+  always_ff @(posedge clk) begin
+    first_delayed <= term_first;
+  end
+
   a_last_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) last_delayed |-> !term_last);
   a_first_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) first_delayed |-> !term_first);
+  for (genvar stream = 0; stream < RefsPerCycle; stream++) begin : g_check
+    a_restart_at_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        term_first || first_delayed |-> fresh[stream] || g_stream[stream].result.exp == '0);
+  end
+  a_no_fresh_in_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      term_valid && valid_delayed && !term_first && !first_delayed |-> fresh == '0);
 `endif
 
 endmodule

@@ -40,10 +40,14 @@ module lpw_accum_log
   logic [TickWidth-1:0] tick;
   ctx_t ctx_held;
 
-  logic issue_charged;
-  logic issue_neutral;
+  logic charged_next;
+  logic neutral_next;
+  logic [AlphaGroupWidth-1:0] group_next;
   logic issue;
+  logic issue_neutral;
   logic [AlphaGroupWidth-1:0] issue_group;
+  (* keep *) logic [AlphaGroupSize-1:0] slot_issue;
+  (* keep *) logic [AlphaGroupSize-1:0][AlphaGroupWidth-1:0] slot_group;
 
   acc_t [AlphaGroupSize-1:0][Partials-1:0] selected;
   logic [MergeLatency-1:0] valid_pipe;
@@ -56,6 +60,7 @@ module lpw_accum_log
         .clk(clk),
         .rst_n(rst_n),
         .terms(terms[lane]),
+        .term_valid(term_valid),
         .term_first(term_first),
         .term_last(term_last),
         .handoff(handoff[lane])
@@ -92,21 +97,38 @@ module lpw_accum_log
 
   assign alpha_ctx = ctx_held;
 
+  // The issue controls are decoded a tick early and registered, with a copy for
+  // each slot, because each of them selects among every lane's hand-off.
   always_comb begin
-    issue_charged = busy && tick >= TickWidth'(IssueCharged) &&
-        tick < TickWidth'(IssueCharged + Groups);
-    issue_neutral = busy && tick >= TickWidth'(IssueNeutral) &&
-        tick < TickWidth'(IssueNeutral + Groups);
-    issue = issue_charged || issue_neutral;
-    issue_group = issue_neutral ? AlphaGroupWidth'(tick - TickWidth'(IssueNeutral)) :
-        AlphaGroupWidth'(tick - TickWidth'(IssueCharged));
+    charged_next = busy && tick >= TickWidth'(IssueCharged - 1) &&
+        tick < TickWidth'(IssueCharged - 1 + Groups);
+    neutral_next = busy && tick >= TickWidth'(IssueNeutral - 1) &&
+        tick < TickWidth'(IssueNeutral - 1 + Groups);
+    group_next = neutral_next ? AlphaGroupWidth'(tick - TickWidth'(IssueNeutral - 1)) :
+        AlphaGroupWidth'(tick - TickWidth'(IssueCharged - 1));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue <= 1'b0;
+      issue_neutral <= 1'b0;
+      issue_group <= '0;
+      slot_issue <= '0;
+      slot_group <= '0;
+    end else begin
+      issue <= charged_next || neutral_next;
+      issue_neutral <= neutral_next;
+      issue_group <= group_next;
+      slot_issue <= {AlphaGroupSize{charged_next || neutral_next}};
+      slot_group <= {AlphaGroupSize{group_next}};
+    end
   end
 
   // select eight lanes
   always_ff @(posedge clk) begin
-    if (issue) begin
-      for (int slot = 0; slot < AlphaGroupSize; slot++) begin
-        selected[slot] <= handoff[issue_group*AlphaGroupSize+slot];
+    for (int slot = 0; slot < AlphaGroupSize; slot++) begin
+      if (slot_issue[slot]) begin
+        selected[slot] <= handoff[slot_group[slot]*AlphaGroupSize+slot];
       end
     end
   end

@@ -14,22 +14,25 @@ module lpw_merge_lane
 
   lpw_acc_add u_add_low (
       .clk(clk),
-      .a  (partials[0]),
-      .b  (partials[1]),
+      .a(partials[0]),
+      .b(partials[1]),
+      .restart(1'b0),
       .sum(low_pair)
   );
 
   lpw_acc_add u_add_high (
       .clk(clk),
-      .a  (partials[2]),
-      .b  (partials[3]),
+      .a(partials[2]),
+      .b(partials[3]),
+      .restart(1'b0),
       .sum(high_pair)
   );
 
   lpw_acc_add u_add_total (
       .clk(clk),
-      .a  (low_pair),
-      .b  (high_pair),
+      .a(low_pair),
+      .b(high_pair),
+      .restart(1'b0),
       .sum(total)
   );
 
