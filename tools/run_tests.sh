@@ -79,7 +79,9 @@ build_one() {
   rm -rf "$dir"
   mkdir -p "$dir"
   local extra=()
-  [[ $coverage == 1 ]] && extra=(--coverage-line --coverage-user)
+  # coverage builds compile without optimization, because the instrumented 64-lane models
+  # take longer than the timeout to compile at -Os and their tests run for seconds
+  [[ $coverage == 1 ]] && extra=(--coverage-line --coverage-user -MAKEFLAGS OPT_FAST=-O0)
   # shellcheck disable=SC2086
   if timeout "$limit" verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique -O2 --build-jobs 2 "${extra[@]}" \

@@ -47,6 +47,13 @@ set_dont_use [env_or SYN_DONT_USE {}]
 
 # registers keep their polarity so that equivalence checks line up
 set_design_rules -same_polarity
+
+# share of the period that synthesis builds for, below 1 to keep room for layout
+set aim [env_or SYN_AIM ""]
+if {$aim ne ""} {
+  set_layout_estimate -figures [list aim $aim]
+}
+
 set resets [env_or SYN_RESETS {}]
 if {$resets ne ""} {
   set_reset_inputs $resets
@@ -78,6 +85,43 @@ puts "== end"
 puts "== cells"
 report_cell_usage -flat
 puts "== end"
+
+# worst slack and failing endpoints by top-level instance, ports as one group
+set unit_worst [dict create]
+set unit_failing [dict create]
+set unit_pin [dict create]
+foreach pin [concat [all_registers -data_pins] [all_outputs]] {
+  set slack [get_property $pin slack_max]
+  if {$slack >= 1e29} {
+    continue
+  }
+  set name [get_full_name $pin]
+  if {[get_property $pin is_port]} {
+    set unit ports
+  } elseif {[string first . $name] < 0} {
+    set unit $top
+  } else {
+    set unit [lindex [split $name .] 0]
+  }
+  if {![dict exists $unit_worst $unit] || $slack < [dict get $unit_worst $unit]} {
+    dict set unit_worst $unit $slack
+    dict set unit_pin $unit $pin
+  }
+  dict incr unit_failing $unit [expr {$slack < 0}]
+}
+set units [open $out_dir/units.txt w]
+puts $units [format "%-16s %12s %8s" unit worst_ps failing]
+foreach unit [lsort [dict keys $unit_worst]] {
+  puts $units [format "%-16s %12.1f %8d" $unit [dict get $unit_worst $unit] [dict get $unit_failing $unit]]
+}
+close $units
+set unit_paths [open $out_dir/unit_paths.rpt w]
+close $unit_paths
+foreach unit [lsort [dict keys $unit_worst]] {
+  if {[dict get $unit_worst $unit] < 0} {
+    report_checks -to [dict get $unit_pin $unit] >> $out_dir/unit_paths.rpt
+  }
+}
 
 set summary [open $out_dir/summary.txt w]
 puts $summary "top $top"

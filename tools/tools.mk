@@ -41,7 +41,7 @@ define SYNTHESIS
 	@mkdir -p $(2)
 	set -o pipefail; SYN_TOP=lpw_top SYN_LANES=$(1) SYN_FILELIST=$(RTL_LIST) SYN_SDC="syn/constraints.sdc" \
 	  SYN_OUT=$(2) SYN_LIBS="$(ASAP7_SLOW_LIBS) $(MACRO_LIBS)" SYN_DONT_USE="$(ASAP7_DONT_USE)" \
-	  SYN_RESETS="rst_n presetn" SYN_THREADS=$(JOBS) SYN_PERIOD_PS=1739 SYN_EFFORT=$(SYN_EFFORT) \
+	  SYN_RESETS="rst_n presetn" SYN_THREADS=$(JOBS) SYN_PERIOD_PS=1739 SYN_EFFORT=$(SYN_EFFORT) SYN_AIM=$(SYN_AIM) \
 	  gatesyn tools/synth.tcl 2>&1 | tee $(2)/synth.log
 	@if grep -q 'SDC-002' $(2)/synth.log; then echo "constraint not applied:"; grep 'SDC-002' $(2)/synth.log; exit 1; fi
 	@awk '/^cells [0-9]+$$/ { print "cells " $$2 } /^registers [0-9]+$$/ { print "registers " $$2 } \
@@ -51,6 +51,9 @@ define SYNTHESIS
 	@awk '/^== cells$$/ { on = 1; next } /^== end$$/ { on = 0 } on' $(2)/synth.log > $(2)/cells.rpt
 endef
 SYN_EFFORT ?= medium
+# gatesyn builds each stage to just meet its own layout estimate, which leaves
+# report_checks short on long adders; aiming at 90% of the period keeps a margin
+SYN_AIM ?= 0.9
 
 # layout through OpenROAD-flow-scripts with the router as its OpenROAD
 PNR_WORK = $(abspath $(BUILD)/pnr)
