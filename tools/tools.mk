@@ -64,4 +64,4 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
   -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
 # programs that CI needs on PATH
-CI_TOOLS = verilator slang gatesyn poppy
+CI_TOOLS = verilator verilator_coverage slang gatesyn poppy yosys eqy sby
