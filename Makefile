@@ -13,7 +13,7 @@ export UNIT_SEEDS TEST_TIMEOUT COVERAGE
 include tools/tools.mk
 include dv/coverage/coverage.mk
 
-.PHONY: ci ci-tools filelists lint test test-unit test-top elab header synth accuracy cases pnr clean
+.PHONY: ci ci-tools filelists lint test test-unit test-top elab header mutants synth accuracy cases pnr clean
 
 ci:
 	@status=0; \
@@ -81,6 +81,11 @@ synth:
 
 header:
 	python3 dv/unit/control/check_regs.py
+
+MUTANT_TESTS ?= alpha control egress ingest stats weight
+
+mutants:
+	python3 dv/mutants/run.py --jobs $(JOBS) --build $(BUILD)/mutants --tests "$(MUTANT_TESTS)"
 
 accuracy:
 	python3 dv/model/accuracy.py

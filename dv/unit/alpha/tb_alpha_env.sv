@@ -29,6 +29,8 @@ module tb_alpha_env
 
   logic term_ctx_valid;
   ctx_t term_ctx;
+  ctx_t term_ctx_seen;
+  ctx_t term_ctx_noise;
   logic term_valid;
   logic term_phase;
   logic term_first;
@@ -92,7 +94,7 @@ module tb_alpha_env
       .clk(clk),
       .rst_n(rst_n),
       .term_ctx_valid(term_ctx_valid),
-      .term_ctx(term_ctx),
+      .term_ctx(term_ctx_seen),
       .term_valid(term_valid),
       .term_phase(term_phase),
       .term_first(term_first),
@@ -143,6 +145,10 @@ module tb_alpha_env
     end
     return ctx_t'(bits);
   endfunction
+
+  // the context is defined only with its strobe, so show noise around it
+  always @(posedge clk) term_ctx_noise <= random_ctx();
+  assign term_ctx_seen = term_ctx_valid ? term_ctx : term_ctx_noise;
 
   task automatic set_window(input int index, input int r0_sq, input int rmin_sq);
     event_ctx[index].cfg.r0_sq   = Dr2Width'(r0_sq);

@@ -1,0 +1,111 @@
+#!/usr/bin/env python3
+"""Prove that a surviving mutant is equivalent to the design, with eqy."""
+
+import argparse
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+import run
+
+EQUIVALENT = run.HERE / "equivalent.tsv"
+EQUIVALENT_COLUMNS = ["id", "parameters", "blackboxes", "unmatched", "depth", "reason"]
+
+
+def read_claims(path=EQUIVALENT):
+    return {row["id"]: row for row in run.read_rows(path, EQUIVALENT_COLUMNS)}
+
+
+def items(field):
+    return [item.strip() for item in field.split(",") if item.strip() not in ("", "-")]
+
+
+def job_text(folder, top, files, claim):
+    """The eqy job: both versions synthesized without assertions, unmatched nets left to the proof.
+
+    Unchanged submodules may be black boxes, which both versions then share.
+    """
+    parameters = " ".join(f"-G {item}" for item in items(claim["parameters"]))
+    blackboxes = "".join(f" --blackboxed-module {name}" for name in items(claim["blackboxes"]))
+    sections = []
+    for side in ("gold", "gate"):
+        paths = " ".join(str(folder / side / name) for name in files)
+        read = f"read_slang -D SYNTHESIS {parameters}{blackboxes} --top {top} {paths}"
+        sections.append(f"[{side}]\n{read}\nprep -top {top}\n")
+    unmatched = items(claim["unmatched"])
+    if unmatched:
+        lines = "".join(f"gold-nomatch {name}\ngate-nomatch {name}\n" for name in unmatched)
+        sections.append(f"[match {top}]\n{lines}")
+    sections.append(f"[strategy sat]\nuse sat\ndepth {claim['depth']}\n")
+    sections.append(f"[strategy sby]\nuse sby\ndepth {claim['depth']}\nengine smtbmc yices\n")
+    return "\n".join(sections)
+
+
+def prove(row, claim, build, jobs=1, timeout=1800):
+    """Return (proved, detail) for one mutant and its claim of equivalence."""
+    folder = build / "prove" / row["id"]
+    files = run.rtl_files(run.ROOT, Path(row["test"]).name)
+
+    # a proof whose inputs have not changed since it passed is not repeated
+    digest = hashlib.sha256("\t".join([row[name] for name in run.COLUMNS] + list(claim.values())).encode())
+    for name in files:
+        digest.update((run.ROOT / name).read_bytes())
+    stamp = build / "prove" / f"{row['id']}.passed"
+    if stamp.exists() and stamp.read_text() == digest.hexdigest():
+        return True, f"proved equivalent (depth {claim['depth']}, inputs unchanged since the proof)"
+
+    if folder.exists():
+        shutil.rmtree(folder)
+    for side in ("gold", "gate"):
+        shutil.copytree(run.ROOT / "rtl", folder / side / "rtl")
+    line, note = run.plant(folder / "gate", row)
+    if line is None:
+        return False, note
+    module = re.search(r"^module\s+(\w+)", (folder / "gold" / row["file"]).read_text(), re.MULTILINE)
+    job = folder / "job.eqy"
+    job.write_text(job_text(folder, module.group(1), files, claim))
+    try:
+        result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", str(folder / "work"), str(job)],
+                                capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return False, f"no answer within {timeout} s"
+    (folder / "eqy.log").write_text(result.stdout + result.stderr)
+    if result.returncode == 0:
+        stamp.write_text(digest.hexdigest())
+        return True, f"proved equivalent ({module.group(1)}, depth {claim['depth']})"
+    failed = re.findall(r"Failed to prove equivalence of partition (\S+)", result.stdout)
+    if not failed:
+        return False, f"not proved, see {folder / 'eqy.log'}"
+    more = f" and {len(failed) - 3} more" if len(failed) > 3 else ""
+    return False, f"not proved: {', '.join(failed[:3])}{more}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("ids", nargs="*", help="mutant ids, every claim if none")
+    parser.add_argument("--build", type=Path, default=run.ROOT / "build" / "mutants")
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    args = parser.parse_args()
+
+    rows = {row["id"]: row for row in run.read_rows(run.TABLE, run.COLUMNS)}
+    claims = read_claims()
+    failed = 0
+    for mutant, claim in claims.items():
+        if args.ids and mutant not in args.ids:
+            continue
+        if mutant not in rows:
+            print(f"{mutant}  not in the table")
+            failed += 1
+            continue
+        proved, detail = prove(rows[mutant], claim, args.build.resolve(), args.jobs)
+        failed += not proved
+        print(f"{mutant}  {detail}")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
