@@ -12,6 +12,7 @@ export UNIT_SEEDS TEST_TIMEOUT COVERAGE
 
 include tools/tools.mk
 include dv/coverage/coverage.mk
+include formal/formal.mk
 
 .PHONY: ci ci-tools filelists lint test test-unit test-top elab header mutants synth accuracy cases pnr clean
 
@@ -21,6 +22,9 @@ ci:
 	$(MAKE) --no-print-directory elab || status=1; \
 	$(MAKE) --no-print-directory header || status=1; \
 	$(MAKE) --no-print-directory test || status=1; \
+	$(MAKE) --no-print-directory coverage || status=1; \
+	$(MAKE) --no-print-directory formal || status=1; \
+	$(MAKE) --no-print-directory mutants || status=1; \
 	exit $$status
 
 ci-tools:

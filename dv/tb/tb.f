@@ -4,3 +4,4 @@ dv/tb/tb_consumer.sv
 dv/tb/tb_apb_host.sv
 dv/tb/tb_scoreboard.sv
 dv/tb/tb_top.sv
+-f formal/checks.f

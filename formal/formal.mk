@@ -1,0 +1,19 @@
+# proofs, each an sby file in formal/ with its task after a colon
+FORMAL_PROOFS ?= egress:control8 egress:control16 egress:track8 egress:track16 apb ingest
+FORMAL_TIMEOUT ?= 1800
+FORMAL_BUILD = $(BUILD)/formal
+
+.PHONY: formal
+
+formal:
+	@command -v sby > /dev/null || { echo "formal: sby not found on PATH"; exit 1; }
+	@mkdir -p $(FORMAL_BUILD)
+	@for proof in $(FORMAL_PROOFS); do rm -f $(FORMAL_BUILD)/$${proof/:/_}.result; done
+	@printf '%s\n' $(FORMAL_PROOFS) | xargs -P $(JOBS) -I{} formal/run_proof.sh {} $(FORMAL_BUILD) $(FORMAL_TIMEOUT)
+	@failed=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  result=$(FORMAL_BUILD)/$${proof/:/_}.result; \
+	  if [[ -f $$result ]]; then cat $$result; else echo "formal $${proof/:/_}: fail no result"; fi; \
+	  grep -q ': pass (' $$result 2>/dev/null || failed=1; \
+	done; \
+	exit $$failed
