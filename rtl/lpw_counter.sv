@@ -9,9 +9,19 @@ module lpw_counter #(
     output logic [     WIDTH-1:0] value
 );
 
-  logic [WIDTH:0] sum;
+  localparam int unsigned HighWidth = WIDTH - STEP_WIDTH;
+  localparam logic [HighWidth-1:0] HighOnes = '1;
 
-  assign sum = {1'b0, value} + (WIDTH + 1)'(step);
+  logic [STEP_WIDTH:0] low_sum;
+  logic [HighWidth-1:0] high_sum;
+  logic high_full;
+  logic saturate;
+
+  // the sum can only pass the top while the bits above the step are all ones,
+  // so that is kept in a flag and the wide carry is never waited for
+  assign low_sum  = {1'b0, value[STEP_WIDTH-1:0]} + (STEP_WIDTH + 1)'(step);
+  assign high_sum = value[WIDTH-1:STEP_WIDTH] + HighWidth'(low_sum[STEP_WIDTH]);
+  assign saturate = high_full && low_sum[STEP_WIDTH];
 
   // a clear wins over the step of the same cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -19,10 +29,22 @@ module lpw_counter #(
       value <= '0;
     end else if (clear) begin
       value <= '0;
-    end else if (sum[WIDTH]) begin
+    end else if (saturate) begin
       value <= '1;
     end else begin
-      value <= sum[WIDTH-1:0];
+      value <= {high_sum, low_sum[STEP_WIDTH-1:0]};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      high_full <= 1'b0;
+    end else if (clear) begin
+      high_full <= 1'b0;
+    end else if (low_sum[STEP_WIDTH]) begin
+      high_full <= saturate || value[WIDTH-1:STEP_WIDTH] == HighOnes - 1'b1;
+    end else begin
+      high_full <= value[WIDTH-1:STEP_WIDTH] == HighOnes;
     end
   end
 

@@ -103,7 +103,9 @@ module lpw_ingest
   logic [WordsPerBeat-1:0][PtWidth-1:0] square_high;
   logic [WordsPerBeat-1:0][PtWidth-1:0] square_cross;
   logic [WordsPerBeat-1:0][PtWidth-1:0] square_low;
+  logic [WordsPerBeat-1:0][ProductIndexWidth-2:0] square_lead;
   logic [WordsPerBeat-1:0][ProductWidth-1:0] write_product;
+  logic [WordsPerBeat-1:0][ProductIndexWidth-2:0] write_lead;
   logic write_buffer;
   store_req_t [WordsPerBeat-1:0] write_req;
   term_t [WordsPerBeat-1:0] write_term;
@@ -338,9 +340,22 @@ module lpw_ingest
       square_low[w]   <= in_word[w].pt[HalfWidth-1:0] * in_word[w].pt[HalfWidth-1:0];
     end
 
+    // leading one of pt, which places the square's within one bit
+    always_ff @(posedge clk) begin
+      logic [ProductIndexWidth-2:0] lead;
+      lead = '0;
+      for (int i = 0; i < PtWidth; i++) begin
+        if (in_word[w].pt[i]) begin
+          lead = (ProductIndexWidth - 1)'(i);
+        end
+      end
+      square_lead[w] <= lead;
+    end
+
     always_ff @(posedge clk) begin
       write_product[w] <= (ProductWidth'(square_high[w]) << PtWidth) +
           (ProductWidth'(square_cross[w]) << (HalfWidth + 1)) + ProductWidth'(square_low[w]);
+      write_lead[w] <= square_lead[w];
     end
 
     lpw_ingest_pt_sq #(
@@ -348,7 +363,8 @@ module lpw_ingest
         .ProductIndexWidth(ProductIndexWidth)
     ) u_pt_sq (
         .product(write_product[w]),
-        .pt_sq  (write_term[w])
+        .root_lead(write_lead[w]),
+        .pt_sq(write_term[w])
     );
   end
 

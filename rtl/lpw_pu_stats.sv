@@ -150,6 +150,9 @@ module lpw_pu_stats
   logic signed [AlphaGroupSize-1:0][AlphaWidth-1:0] fill_alpha;
   logic [AlphaGroupSize-1:0] fill_pileup;
   logic [AlphaGroupSize-1:0][RegionWidth-1:0] fill_region;
+  logic signed [AlphaGroupSize-1:0][AlphaWidth-1:0] fill_offset;
+  logic [AlphaGroupSize-1:0][ShiftWidth-1:0] fill_shift;
+  region_cfg_t [Regions-1:0] fill_cfg;
   logic entry_valid;
   logic [AlphaGroupWidth-1:0] entry_group;
   history_entry_t [AlphaGroupSize-1:0] entries;
@@ -164,6 +167,9 @@ module lpw_pu_stats
     end
   end
 
+  // the first group comes with the token, ahead of the event's configuration
+  assign fill_cfg = ctx_valid ? ctx.cfg.region : event_ctx.cfg.region;
+
   always_ff @(posedge clk) begin
     if (alpha_valid && !alpha_phase) begin
       fill_group <= alpha_group;
@@ -171,6 +177,8 @@ module lpw_pu_stats
       for (int k = 0; k < AlphaGroupSize; k++) begin
         fill_pileup[k] <= slot_pileup[AlphaGroupSize*int'(alpha_group)+k];
         fill_region[k] <= slot_region[AlphaGroupSize*int'(alpha_group)+k];
+        fill_offset[k] <= fill_cfg[slot_region[AlphaGroupSize*int'(alpha_group)+k]].offset;
+        fill_shift[k]  <= fill_cfg[slot_region[AlphaGroupSize*int'(alpha_group)+k]].width_shift;
       end
     end
   end
@@ -182,8 +190,8 @@ module lpw_pu_stats
         logic signed [AlphaWidth:0] distance;
         logic signed [AlphaWidth:0] bin;
         distance = (AlphaWidth + 1)'($signed(fill_alpha[k])) -
-            (AlphaWidth + 1)'(event_ctx.cfg.region[fill_region[k]].offset);
-        bin = distance >>> event_ctx.cfg.region[fill_region[k]].width_shift;
+            (AlphaWidth + 1)'($signed(fill_offset[k]));
+        bin = distance >>> fill_shift[k];
         entries[k].valid  <= fill_pileup[k] && fill_alpha[k] != AlphaSentinel;
         entries[k].region <= fill_region[k];
         if (bin < 0) begin

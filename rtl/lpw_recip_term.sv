@@ -10,8 +10,8 @@ module lpw_recip_term
 
   localparam int unsigned LeadWidth = $clog2(Dr2Width);
   localparam int unsigned OperandWidth = TermManWidth + 1;
-  localparam int unsigned LowBits = 8;
-  localparam int unsigned HighBits = OperandWidth - LowBits;
+  localparam int unsigned DigitBits = 6;
+  localparam int unsigned Digits = (OperandWidth + DigitBits - 1) / DigitBits;
   localparam int unsigned ProductWidth = 2 * OperandWidth;
   localparam int unsigned KeptWidth = TermManWidth + 2;
 
@@ -31,8 +31,8 @@ module lpw_recip_term
 
   logic [OperandWidth-1:0] pt_operand;
   logic [OperandWidth-1:0] recip_operand;
-  logic [OperandWidth+LowBits-1:0] low_product;
-  logic [OperandWidth+HighBits-1:0] high_product;
+  logic [Digits*DigitBits-1:0] recip_digits;
+  logic [Digits-1:0][OperandWidth+DigitBits-1:0] digit_product;
   logic [ExpWidth-1:0] partial_exp;
   logic partial_keep;
 
@@ -73,18 +73,21 @@ module lpw_recip_term
     recip_keep <= index_keep;
   end
 
-  // mantissa product in two halves, then their sum
+  // mantissa product in three digits of the reciprocal, then their sum
   assign pt_operand = {1'b1, pt_sq.man};
   assign recip_operand = {1'b1, recip};
+  assign recip_digits = (Digits * DigitBits)'(recip_operand);
 
   always_ff @(posedge clk) begin
-    low_product  <= pt_operand * recip_operand[LowBits-1:0];
-    high_product <= pt_operand * recip_operand[OperandWidth-1:LowBits];
+    for (int digit = 0; digit < Digits; digit++) begin
+      digit_product[digit] <= pt_operand * recip_digits[digit*DigitBits+:DigitBits];
+    end
     partial_exp  <= pt_sq.exp - ExpWidth'(recip_lead);
     partial_keep <= recip_keep;
   end
 
-  assign product = ProductWidth'(low_product) + (ProductWidth'(high_product) << LowBits);
+  assign product = ProductWidth'(digit_product[0]) + (ProductWidth'(digit_product[1]) << DigitBits)
+      + (ProductWidth'(digit_product[2]) << (2 * DigitBits));
 
   always_ff @(posedge clk) begin
     product_top  <= KeptWidth'(product >> (ProductWidth - KeptWidth));

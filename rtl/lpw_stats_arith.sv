@@ -44,6 +44,10 @@ module lpw_stats_arith
   localparam int unsigned B1Width = SumWidth1;
   localparam int unsigned B1Half = B1Width / 2;
   localparam int unsigned QqHalf = QWidth;
+  localparam int unsigned GainDigitBits = 6;
+  localparam int unsigned GainDigits = (NormTop + GainDigitBits) / GainDigitBits;
+  localparam int unsigned GainLowWidth = RecipWidth + 3 * GainDigitBits;
+  localparam int unsigned GainHighWidth = RecipWidth + 2 * GainDigitBits;
 
   // schedule of the configuration path
   localparam int unsigned StepFloor = StepConfig;
@@ -110,13 +114,32 @@ module lpw_stats_arith
   logic [RecipStatBits-1:0] fallback_index;
   logic [RecipStatBits-1:0] count_index;
   logic [RecipStatBits-1:0] n_index;
+  logic [StepRecipFallback:StepSquare] config_now;
+  logic [StepResult:StepIndex] measured_now;
+
+  // The shared step counter would drive every enable of all regions, so each region
+  // decodes the schedule one step early into flops of its own. Past the
+  // configuration step the counter never skips a value.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      config_now   <= '0;
+      measured_now <= '0;
+    end else begin
+      for (int s = StepSquare; s <= StepRecipFallback; s++) begin
+        config_now[s] <= step == StepWidth'(s - 1);
+      end
+      for (int s = StepIndex; s <= StepResult; s++) begin
+        measured_now[s] <= step == StepWidth'(s - 1);
+      end
+    end
+  end
 
   always_comb begin
-    if (at(step, StepWidth'(StepRecipFloor))) begin
+    if (config_now[StepRecipFloor]) begin
       rom_index = floor_index;
-    end else if (at(step, StepWidth'(StepRecipFallback))) begin
+    end else if (config_now[StepRecipFallback]) begin
       rom_index = fallback_index;
-    end else if (at(step, StepWidth'(StepRecipCount))) begin
+    end else if (measured_now[StepRecipCount]) begin
       rom_index = count_index;
     end else begin
       rom_index = n_index;
@@ -131,14 +154,14 @@ module lpw_stats_arith
       count_index <= '0;
       n_index <= '0;
     end else begin
-      if (at(step, StepWidth'(StepSquareIndex))) begin
+      if (config_now[StepSquareIndex]) begin
         floor_index <= recip_index(WideWidth'(floor_square), floor_lead);
         fallback_index <= recip_index(WideWidth'(fallback_square), fallback_lead);
       end
-      if (at(step, StepWidth'(StepIndex))) begin
+      if (measured_now[StepIndex]) begin
         count_index <= recip_index(WideWidth'(median_count), lead_one(WideWidth'(median_count)));
       end
-      if (at(step, StepWidth'(StepFloored))) begin
+      if (measured_now[StepFloored]) begin
         n_index <= recip_index(n_value, n_lead);
       end
     end
@@ -171,25 +194,25 @@ module lpw_stats_arith
       end
       chi_lead <= lead_one(WideWidth'(chi_scale));
     end
-    if (at(step, StepWidth'(StepSquare))) begin
+    if (config_now[StepSquare]) begin
       floor_square_low <= floor_rms * floor_rms[7:0];
       floor_square_high <= floor_rms * floor_rms[15:8];
       fallback_square_low <= fallback_rms * fallback_rms[7:0];
       fallback_square_high <= fallback_rms * fallback_rms[15:8];
       chi_norm <= (NormTop + 1)'(chi_scale) << (LeadWidth'(NormTop) - chi_lead);
     end
-    if (at(step, StepWidth'(StepSquareSum))) begin
+    if (config_now[StepSquareSum]) begin
       floor_square <= 32'(floor_square_low) + {floor_square_high, 8'b0};
       fallback_square <= 32'(fallback_square_low) + {fallback_square_high, 8'b0};
     end
-    if (at(step, StepWidth'(StepSquareLead))) begin
+    if (config_now[StepSquareLead]) begin
       floor_lead <= lead_one(WideWidth'(floor_square));
       fallback_lead <= lead_one(WideWidth'(fallback_square));
     end
-    if (at(step, StepWidth'(StepRecipFloor))) begin
+    if (config_now[StepRecipFloor]) begin
       floor_recip <= rom_value;
     end
-    if (at(step, StepWidth'(StepRecipFallback))) begin
+    if (config_now[StepRecipFallback]) begin
       fallback_recip <= rom_value;
     end
   end
@@ -206,23 +229,23 @@ module lpw_stats_arith
   logic fallback;
 
   always_ff @(posedge clk) begin
-    if (at(step, StepWidth'(StepIndex))) begin
+    if (measured_now[StepIndex]) begin
       numerator <= {1'b0, scan_total} - {left_count, 1'b0};
       count_lead <= lead_one(WideWidth'(median_count));
       fallback <= scan_total == '0 || scan_total < region_cfg.min_entries;
       a0 <= left_count[LeftWidth-1:0];
     end
-    if (at(step, StepWidth'(StepRecipCount))) begin
+    if (measured_now[StepRecipCount]) begin
       count_recip <= rom_value;
     end
-    if (at(step, StepWidth'(StepFraction))) begin
+    if (measured_now[StepFraction]) begin
       fraction_low  <= numerator * count_recip[7:0];
       fraction_high <= numerator * count_recip[RecipWidth-1:8];
     end
-    if (at(step, StepWidth'(StepFractionSum))) begin
+    if (measured_now[StepFractionSum]) begin
       fraction_product <= ($bits(fraction_product))'(fraction_low) + {fraction_high, 8'b0};
     end
-    if (at(step, StepWidth'(StepQ))) begin
+    if (measured_now[StepQ]) begin
       logic [HistCountWidth+RecipWidth:0] shifted;
       shifted = fraction_product >> (count_lead + LeadWidth'(8));
       q <= (shifted > ($bits(shifted))'(QMax)) ? QWidth'(QMax) : QWidth'(shifted);
@@ -241,23 +264,23 @@ module lpw_stats_arith
   logic [LeadWidth-1:0] measured_lead;
 
   always_ff @(posedge clk) begin
-    if (at(step, StepWidth'(StepRecipCount))) begin
+    if (measured_now[StepRecipCount]) begin
       for (int i = 0; i < 4; i++) begin
         floor_part[i] <= floor_square[8*i+:8] * a0;
       end
       measured_part[0] <= chi_scale[7:0] * a0;
       measured_part[1] <= chi_scale[15:8] * a0;
     end
-    if (at(step, StepWidth'(StepFraction))) begin
+    if (measured_now[StepFraction]) begin
       floor_low  <= (LeftWidth + 16)'(floor_part[0]) + {floor_part[1], 8'b0};
       floor_high <= (LeftWidth + 16)'(floor_part[2]) + {floor_part[3], 8'b0};
       measured_p <= (NormTop + 1)'(measured_part[0]) + (NormTop + 1)'({measured_part[1], 8'b0});
     end
-    if (at(step, StepWidth'(StepFractionSum))) begin
+    if (measured_now[StepFractionSum]) begin
       floor_product <= (LeftWidth + 32)'(floor_low) + {floor_high, 16'b0};
       measured_lead <= lead_one(WideWidth'(measured_p));
     end
-    if (at(step, StepWidth'(StepQ))) begin
+    if (measured_now[StepQ]) begin
       floor_limit   <= FloorWidth'(floor_product) << (6'd22 - 6'({region_cfg.width_shift, 1'b0}));
       measured_norm <= measured_p << (LeadWidth'(NormTop) - measured_lead);
     end
@@ -275,16 +298,19 @@ module lpw_stats_arith
   logic [QqHalf+LeftWidth-1:0] q_square_a0_low;
   logic [SquareQWidth-QqHalf+LeftWidth-1:0] q_square_a0_high;
   logic [SquareQWidth+LeftWidth-1:0] q_square_a0;
+  logic [LeftWidth-1:0] a0_copy;
   logic [WideWidth-3:0] partial_n;
   logic [BinWidth+MedianFracBits+7:0] median_fraction;
   logic [BinWidth+MedianFracBits+7-MedianFracBits:0] median_rounded;
   logic signed [MedianWidth-1:0] median_measured;
 
   always_ff @(posedge clk) begin
-    if (at(step, StepWidth'(StepQ))) begin
+    // a copy of A0 for the last products keeps the load on A0 down
+    if (measured_now[StepQ]) begin
       left_b1 <= B1Width'({left_sum1, 1'b0} - (SumWidth1 + 1)'(a0));
+      a0_copy <= a0;
     end
-    if (at(step, StepWidth'(StepSquareQ))) begin
+    if (measured_now[StepSquareQ]) begin
       q_square <= q * q;
       q_b1_low <= q * left_b1[B1Half-1:0];
       q_b1_high <= q * left_b1[B1Width-1:B1Half];
@@ -295,21 +321,21 @@ module lpw_stats_arith
       ))'(q)) << region_cfg.width_shift;
       left_b21 <= left_sum2 - SumWidth2'(left_sum1);
     end
-    if (at(step, StepWidth'(StepProductQ))) begin
-      q_square_a0_low <= q_square[QqHalf-1:0] * a0;
-      q_square_a0_high <= q_square[SquareQWidth-1:QqHalf] * a0;
+    if (measured_now[StepProductQ]) begin
+      q_square_a0_low <= q_square[QqHalf-1:0] * a0_copy;
+      q_square_a0_high <= q_square[SquareQWidth-1:QqHalf] * a0_copy;
       q_b1 <= ($bits(q_b1))'(q_b1_low) + {q_b1_high, B1Half'(0)};
       median_rounded <= ($bits(median_rounded))'((median_fraction + 25'd512) >> MedianFracBits);
       left_b2 <= (SumWidth2 + 1)'({left_b21, 3'b0} + (SumWidth2 + 3)'(a0));
     end
-    if (at(step, StepWidth'(StepSumQ))) begin
+    if (measured_now[StepSumQ]) begin
       q_square_a0 <= ($bits(q_square_a0))'(q_square_a0_low) + {q_square_a0_high, QqHalf'(0)};
       median_measured <= MedianWidth'(region_cfg.offset) + $signed(MedianWidth'(median_rounded));
     end
-    if (at(step, StepWidth'(StepPartialN))) begin
+    if (measured_now[StepPartialN]) begin
       partial_n <= (WideWidth - 2)'({q_b1, 10'b0}) + (WideWidth - 2)'(q_square_a0);
     end
-    if (at(step, StepWidth'(StepN))) begin
+    if (measured_now[StepN]) begin
       n_value <= WideWidth'({left_b2, 20'b0}) + {partial_n, 2'b0};
     end
   end
@@ -324,13 +350,13 @@ module lpw_stats_arith
   assign n_high = (FloorWidth - FloorSplit)'(n_value >> FloorSplit);
 
   always_ff @(posedge clk) begin
-    if (at(step, StepWidth'(StepCompare))) begin
+    if (measured_now[StepCompare]) begin
       high_less <= n_high < floor_limit[FloorWidth-1:FloorSplit];
       high_equal <= n_high == floor_limit[FloorWidth-1:FloorSplit];
       low_less <= n_value[FloorSplit-1:0] < floor_limit[FloorSplit-1:0];
       n_lead <= lead_one(n_value);
     end
-    if (at(step, StepWidth'(StepFloored))) begin
+    if (measured_now[StepFloored]) begin
       floored <= !fallback && (a0 == '0 || high_less || (high_equal && low_less));
     end
   end
@@ -339,61 +365,65 @@ module lpw_stats_arith
   logic [LeadWidth-1:0] d_lead;
   logic [LeadWidth-1:0] p_lead;
   logic [RecipWidth-1:0] d_recip;
-  logic [31:0] p_norm;
+  logic [NormTop:0] p_norm;
+  logic [GainDigits*GainDigitBits-1:0] p_digits;
   logic [4:0] e_value;
-  logic [3:0][RecipWidth+7:0] gain_part;
-  logic [RecipWidth+15:0] gain_low;
-  logic [RecipWidth+15:0] gain_high;
+  logic [GainDigits-1:0][RecipWidth+GainDigitBits-1:0] gain_part;
+  logic [GainLowWidth-1:0] gain_low;
+  logic [GainHighWidth-1:0] gain_high;
   logic [ProductWidth-1:0] gain_product;
   logic signed [MedianWidth-1:0] median_final;
   logic fallback_final;
   logic floored_final;
 
+  assign p_digits = ($bits(p_digits))'(p_norm);
+
   always_ff @(posedge clk) begin
-    if (at(step, StepWidth'(StepSelect))) begin
+    if (measured_now[StepSelect]) begin
       fallback_final <= fallback;
       floored_final  <= floored;
       if (fallback) begin
         d_lead <= fallback_lead;
         d_recip <= fallback_recip;
         p_lead <= chi_lead;
-        p_norm <= 32'(chi_norm);
+        p_norm <= chi_norm;
         e_value <= '0;
         median_final <= MedianWidth'(region_cfg.fallback_median);
       end else if (floored) begin
         d_lead <= floor_lead;
         d_recip <= floor_recip;
         p_lead <= chi_lead;
-        p_norm <= 32'(chi_norm);
+        p_norm <= chi_norm;
         e_value <= '0;
         median_final <= median_measured;
       end else begin
         d_lead <= n_lead;
         d_recip <= rom_value;
         p_lead <= measured_lead;
-        p_norm <= 32'(measured_norm);
+        p_norm <= measured_norm;
         e_value <= 5'd22 - {1'b0, region_cfg.width_shift, 1'b0};
         median_final <= median_measured;
       end
     end
-    if (at(step, StepWidth'(StepGainPartial))) begin
-      for (int i = 0; i < 4; i++) begin
-        gain_part[i] <= ($bits(gain_part[i]))'(p_norm[8*i+:8] * d_recip);
+    if (measured_now[StepGainPartial]) begin
+      for (int i = 0; i < GainDigits; i++) begin
+        gain_part[i] <= p_digits[GainDigitBits*i+:GainDigitBits] * d_recip;
       end
     end
-    if (at(step, StepWidth'(StepGainLow))) begin
-      gain_low  <= ($bits(gain_low))'(gain_part[0]) + {gain_part[1], 8'b0};
-      gain_high <= ($bits(gain_high))'(gain_part[2]) + {gain_part[3], 8'b0};
+    if (measured_now[StepGainLow]) begin
+      gain_low <= GainLowWidth'(gain_part[0]) + (GainLowWidth'(gain_part[1]) << GainDigitBits) +
+          (GainLowWidth'(gain_part[2]) << (2 * GainDigitBits));
+      gain_high <= GainHighWidth'(gain_part[3]) + (GainHighWidth'(gain_part[4]) << GainDigitBits);
     end
-    if (at(step, StepWidth'(StepGainSum))) begin
-      gain_product <= ProductWidth'(gain_low) + ProductWidth'({gain_high, 16'b0});
+    if (measured_now[StepGainSum]) begin
+      gain_product <= ProductWidth'(gain_low) + (ProductWidth'(gain_high) << (3 * GainDigitBits));
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       result <= '0;
-    end else if (at(step, StepWidth'(StepResult))) begin
+    end else if (measured_now[StepResult]) begin
       logic top;
       top = gain_product[ProductWidth-1];
       result.median <= median_final;
@@ -415,6 +445,12 @@ module lpw_stats_arith
   end
 
 `ifndef SYNTHESIS
+  for (genvar s = StepSquare; s <= StepRecipFallback; s++) begin : g_config_check
+    assert property (@(posedge clk) disable iff (!rst_n) config_now[s] == (step == StepWidth'(s)));
+  end
+  for (genvar s = StepIndex; s <= StepResult; s++) begin : g_measured_check
+    assert property (@(posedge clk) disable iff (!rst_n) measured_now[s] == (step == StepWidth'(s)));
+  end
   assert property (@(posedge clk) disable iff (!rst_n) at(
       step, StepWidth'(StepIndex)
   ) |-> left_count < HistCountWidth'(1 << LeftWidth));

@@ -27,8 +27,9 @@ module lpw_weight_lane
   localparam int unsigned ShiftAmountWidth = $clog2(ShiftedWidth + 1);
   localparam int unsigned FracWidth = 8;
   localparam int unsigned ProductWidth = PtWidth + WeightWidth;
+  localparam int unsigned DigitBits = 6;
+  localparam int unsigned Digits = (WeightWidth + DigitBits - 1) / DigitBits;
   localparam logic [ChiPosWidth-1:0] PositionMax = '1;
-  localparam logic [FracWidth:0] FracOne = 9'h100;
   localparam logic signed [GainExpWidth-1:0] LeftShiftMax = GainExpWidth'(ChiPosWidth);
   localparam logic signed [GainExpWidth-1:0] RightShiftMax = GainExpWidth'(ShiftedWidth);
 
@@ -52,14 +53,13 @@ module lpw_weight_lane
   logic [ChiPosWidth-1:0] position6;
   logic [WeightWidth-1:0] low7;
   logic [WeightWidth-1:0] high7;
-  logic [FracWidth:0] frac7;
-  logic [FracWidth:0] cofrac7;
-  logic [WeightWidth+FracWidth:0] low_part8;
-  logic [WeightWidth+FracWidth:0] high_part8;
+  logic [FracWidth-1:0] frac7;
+  logic [WeightWidth-1:0] low8;
+  logic [WeightWidth+FracWidth-1:0] low_part8;
+  logic [WeightWidth+FracWidth-1:0] high_part8;
   logic [WeightWidth-1:0] weight9;
   logic [WeightWidth-1:0] weight10;
-  logic [PtWidth+HalfWidth-1:0] product_low10;
-  logic [PtWidth+HalfWidth-1:0] product_high10;
+  logic [Digits-1:0][PtWidth+DigitBits-1:0] product10;
 
   always_ff @(posedge clk) begin
     word_q <= {word_q[Stages-1:1], word};
@@ -149,24 +149,25 @@ module lpw_weight_lane
     even_entry = even_entries[even_pair];
     odd_entry = odd_entries[pair];
     if (index == CdfIndexWidth'(CdfEntries - 1)) begin
-      low7 <= odd_entry;
+      low7  <= odd_entry;
       high7 <= odd_entry;
       frac7 <= '0;
-      cofrac7 <= FracOne;
     end else begin
-      low7 <= index[0] ? odd_entry : even_entry;
+      low7  <= index[0] ? odd_entry : even_entry;
       high7 <= index[0] ? even_entry : odd_entry;
-      frac7 <= {1'b0, position6[FracWidth-1:0]};
-      cofrac7 <= FracOne - {1'b0, position6[FracWidth-1:0]};
+      frac7 <= position6[FracWidth-1:0];
     end
   end
 
-  // interpolation, T[j] + ((T[j+1] - T[j]) f >> 8) as a weighted sum of both entries
+  // interpolation, T[j] + ((T[j+1] - T[j]) f >> 8) as T[j] 256 - T[j] f + T[j+1] f,
+  // so that both products are 16 by 8 and no subtraction comes ahead of them
   always_ff @(posedge clk) begin
     logic [WeightWidth+FracWidth+1:0] sum;
-    low_part8  <= low7 * cofrac7;
+    low8 <= low7;
+    low_part8 <= low7 * frac7;
     high_part8 <= high7 * frac7;
-    sum = ($bits(sum))'(low_part8) + ($bits(sum))'(high_part8);
+    sum = ($bits(sum))'({low8, FracWidth'(0)}) - ($bits(sum))'(low_part8) +
+        ($bits(sum))'(high_part8);
     if (zero_q[8]) begin
       weight9 <= '0;
     end else begin
@@ -179,11 +180,13 @@ module lpw_weight_lane
     logic [ProductWidth-1:0] product;
     logic [PtWidth-1:0] weighted_pt;
     logic rejected;
-    product_low10 <= word_q[9].pt * weight9[HalfWidth-1:0];
-    product_high10 <= word_q[9].pt * weight9[WeightWidth-1:HalfWidth];
+    for (int digit = 0; digit < Digits; digit++) begin
+      product10[digit] <= word_q[9].pt * DigitBits'(weight9 >> (digit * DigitBits));
+    end
     weight10 <= weight9;
 
-    product = ProductWidth'(product_low10) + {product_high10, HalfWidth'(0)} + 32'h0000_4000;
+    product = ProductWidth'(product10[0]) + (ProductWidth'(product10[1]) << DigitBits) +
+        (ProductWidth'(product10[2]) << (2 * DigitBits)) + 32'h0000_4000;
     weighted_pt = PtWidth'(product >> 15);
     rejected = weight10 < weight_cut[region_q[10]] || weighted_pt < pt_cut[region_q[10]]
         || weighted_pt == '0;
