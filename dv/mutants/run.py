@@ -215,6 +215,7 @@ def write_results(path, outcomes, rows):
         else:
             continue
         lines.append("\t".join(entry[column] for column in RESULT_COLUMNS))
+    path.parent.mkdir(parents=True, exist_ok=True)
     path.write_text("\n".join(lines) + "\n")
 
 
