@@ -70,9 +70,12 @@ Schedule
    * - neutral copy-out, four slots a cycle
      - 16
      - 139 to 154
-   * - pair pipeline, reciprocal and term, accumulate
-     - 14
-     - last charged term 134
+   * - pair pipeline (two fan-out stages), reciprocal and term
+     - 12
+     - last charged term 132
+   * - accumulate, two-cycle add loop
+     - 2
+     - charged partials final 134
    * - hand-off, merger (eight lanes a cycle), log
      - 8 + 7
      - charged alphas 142 to 149
@@ -214,7 +217,9 @@ Each lane keeps four partial sums. Term stream 0 alternates between partials
 second cycle, and the float add has a two-cycle loop. All terms are positive,
 so the add needs alignment and at most a one-bit renormalization. At a phase
 end the partials are copied to a hand-off register so the lane starts the next
-phase at once. A shared merger takes eight lanes a cycle, adds the partials in
+phase at once. Each lane starts a phase's partials again from a flag of its
+own, so that no phase marker fans out to every adder. A shared merger takes
+eight lanes a cycle, adds the partials in
 two levels and forms alpha with ``LOG9`` and the unit constant.
 
 Pile-up statistics

@@ -62,7 +62,7 @@ First review
      - Core reset state synchronized into ``pclk`` with PSLVERR while set,
        phase bits adopted after each reset, stale requests ignored.
      - ``tb_control`` (reset of each domain at each handshake phase),
-       ``resets``
+       ``resets``, ``make formal`` (bridge proof)
    * - DR-7
      - The CDF bank named by a pending apply could still be written after its
        check.
