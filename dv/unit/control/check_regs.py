@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Compare sw/lpw_regs.h with the register and counter tables of doc/interface.rst."""
+"""Compare sw/lpw_regs.h with the register and counter tables of the interface specification."""
 
 import re
 import sys
