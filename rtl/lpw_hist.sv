@@ -21,6 +21,15 @@ module lpw_hist
   logic [Bins-1:0][HistCountWidth-1:0] counts;
   logic [Bins-1:0][AddWidth-1:0] bin_delta;
   logic [AddWidth-1:0] total_delta;
+  logic bins_rst_n;
+
+  // a local release keeps the recovery paths of the count flops short, and the
+  // first update comes long after the two cycles that it adds
+  lpw_reset_sync u_bins_reset (
+      .clk(clk),
+      .arst_n(rst_n),
+      .rst_n(bins_rst_n)
+  );
 
   // entries landing in each bin this cycle
   always_comb begin
@@ -34,8 +43,8 @@ module lpw_hist
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge bins_rst_n) begin
+    if (!bins_rst_n) begin
       counts <= '0;
       total  <= '0;
     end else if (clear) begin
