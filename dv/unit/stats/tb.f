@@ -1,6 +1,7 @@
 rtl/lpw_pkg.sv
 rtl/lpw_tables_pkg.sv
 rtl/macros/fakeram_512x8.sv
+rtl/lpw_reset_sync.sv
 rtl/lpw_ram_1p.sv
 rtl/lpw_recip10_rom.sv
 rtl/lpw_hist.sv
