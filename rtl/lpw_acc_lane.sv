@@ -14,7 +14,6 @@ module lpw_acc_lane
 
   localparam int unsigned TermPad = AccManWidth - TermManWidth;
 
-  logic valid_delayed;
   logic last_delayed;
   logic last_delayed_twice;
   logic [RefsPerCycle-1:0] fresh;
@@ -22,11 +21,9 @@ module lpw_acc_lane
   // local copies of the phase marks
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_delayed <= 1'b0;
       last_delayed <= 1'b0;
       last_delayed_twice <= 1'b0;
     end else begin
-      valid_delayed <= term_valid;
       last_delayed <= term_last;
       last_delayed_twice <= last_delayed;
     end
@@ -75,7 +72,16 @@ module lpw_acc_lane
   end
 
 `ifndef SYNTHESIS
+  logic valid_delayed;
   logic first_delayed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_delayed <= 1'b0;
+    end else begin
+      valid_delayed <= term_valid;
+    end
+  end
 
   always_ff @(posedge clk) begin
     first_delayed <= term_first;
