@@ -182,8 +182,11 @@ is fixed by the schedule, and the receiving unit checks it with assertions.
      - weight, egress
      - Slots ``8g`` to ``8g + 7``: keep flag and output word, 202 to 209.
    * - ``count``
-     - ingest, weight, egress to control
-     - Counter increments of the cycle.
+     - ingest to control
+     - Counter increments of the cycle for discarded beats and illegal types.
+   * - ``retire_valid``, ``retire``
+     - egress to control
+     - Every count of one event at 211, from the context and the egress.
 
 Units
 -----
@@ -260,7 +263,17 @@ Control
 
 The APB bridge, the register file, the staged and active configuration, both
 CDF banks with their validity checks and in-use tracking, the statistics
-readback and the saturating counters.
+readback, and the wrapping counters with their snapshot registers.
+
+The counters balance in every snapshot because each event's counts arrive
+together. The ingest keeps the event's truncation, illegal-phi and flag counts
+in the context, the weight passes each neutral's keep flag to the egress, and
+the egress forms the event's retire record once its last neutral is written:
+events in, out or dropped, overlong and truncated, and for each class the
+candidates in, truncated, with an illegal phi, pile-up or cut, dropped and
+sent. The control unit adds the whole record at one edge. Only a discarded
+beat counts outside it, and its candidates go to ``IN`` and ``DISCARD`` at the
+same edge.
 
 Memories and wrappers
 ---------------------

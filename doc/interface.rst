@@ -278,6 +278,9 @@ occupancy, cut and configuration. Each later beat of the event follows on the ne
 the consumer is ready. The block accepts a new event every 86 cycles without
 drops while the consumer is ready.
 
+An event's counts are added to the counters at its retire edge, 211 cycles
+after its cycle 0, whether it is sent or dropped.
+
 Output buffer and drops
 -----------------------
 
@@ -362,7 +365,8 @@ read as zero and ignore writes. Staged registers read back the staged value.
      - ``CONTROL``
      - WO
      - Bit 0 ``apply``: 1 requests an apply. Bit 1 ``clear``: 1 clears every
-       counter. Reads return 0.
+       counter. Bit 2 ``snapshot``: 1 copies every counter into the counter
+       registers. Reads return 0.
    * - 0x008
      - ``STATUS``
      - RO
@@ -452,9 +456,9 @@ read as zero and ignore writes. Staged registers read back the staged value.
      - The median used, an 18-bit signed value in units of 1/512, sign
        extended to 32 bits.
    * - 0x100 to 0x158
-     - counters
+     - counter registers
      - RO
-     - See Counters.
+     - The last snapshot of the counters. See Counters.
    * - 0x400 + 4 j
      - ``CDF0``\ [j]
      - RW
@@ -482,7 +486,7 @@ nothing and a read returns zero:
 - a write to ``WINDOW`` whose bits 6:0 are 0 or more than 64;
 - a write to ``CONTROL`` with ``apply`` set while an apply is pending, or
   while the staged ``CDF_SELECT`` names a bank that is not valid (the whole
-  write is refused, ``clear`` included);
+  write is refused, ``clear`` and ``snapshot`` included);
 - a table write to a bank that is refused under CDF table above;
 - any access while the core is in reset, or one in flight when the core reset
   asserts.
@@ -490,10 +494,33 @@ nothing and a read returns zero:
 Counters
 --------
 
-Every counter is 32 bits, counts from zero after a core reset, saturates at
-0xFFFF_FFFF, and is cleared by ``CONTROL.clear``. A clear in the same cycle as
-an increment wins, and that increment is lost. An event's counts are complete
-once its last beat has been accepted or it has been dropped.
+Every counter is 32 bits, counts from zero after a core reset and wraps
+modulo 2^32. Software reads the counters through a snapshot. Writing 1 to
+``CONTROL.snapshot`` copies every counter into its counter register at one
+``clk`` edge, the edge at which the core performs the write, and the counter
+registers hold those values until the next snapshot. The copy holds every
+increment made before that edge and none made at it or later. The counter
+registers read as zero after a core reset until the first snapshot.
+
+``CONTROL.clear`` sets every counter to zero at the edge at which the core
+performs the write, and an increment due at that edge is lost. The counter
+registers are not changed by a clear. A write with both ``clear`` and
+``snapshot`` set copies the values from before the clear, so software can read
+and restart the counters without losing an increment.
+
+An event's counts, except those of discarded beats and ``BAD_TYPE``, are all
+added at one edge, its retire edge, a fixed number of cycles after its cycle 0
+(see Latency and rate). Every candidate of a beat discarded after a forced
+close is added to its class's ``IN`` and ``DISCARD`` counters together, at the
+edge at which the beat is accepted. ``BAD_TYPE`` counts at the edge at which
+its beat is accepted. So every snapshot balances exactly, modulo 2^32, whenever
+it is taken:
+``CH_IN = CH_DISCARD + CH_TRUNCATED + CH_BAD_PHI + CH_PILEUP + CH_DROPPED +
+CH_SENT``, ``NE_IN = NE_DISCARD + NE_TRUNCATED + NE_BAD_PHI + NE_CUT +
+NE_DROPPED + NE_SENT`` and ``EVENTS_IN = EVENTS_OUT + EVENTS_DROPPED``. A
+clear keeps the balance, because it falls on one edge too. Events cut off by a
+core reset are never counted, and the reset sets every counter and counter
+register to zero.
 
 .. list-table::
    :header-rows: 1
@@ -563,12 +590,6 @@ once its last beat has been accepted or it has been dropped.
    * - 0x158
      - ``NE_SENT``
      - neutral candidates written to the output buffer
-
-For every class the counters balance once every event is complete, provided
-that no clear fell while an event was in flight and no counter has saturated:
-``CH_IN = CH_DISCARD + CH_TRUNCATED + CH_BAD_PHI + CH_PILEUP + CH_DROPPED +
-CH_SENT`` and ``NE_IN = NE_DISCARD + NE_TRUNCATED + NE_BAD_PHI + NE_CUT +
-NE_DROPPED + NE_SENT``. Events cut off by a core reset are not complete.
 
 Resets
 ------
