@@ -499,28 +499,36 @@ modulo 2^32. Software reads the counters through a snapshot. Writing 1 to
 ``CONTROL.snapshot`` copies every counter into its counter register at one
 ``clk`` edge, the edge at which the core performs the write, and the counter
 registers hold those values until the next snapshot. The copy holds every
-increment made before that edge and none made at it or later. The counter
-registers read as zero after a core reset until the first snapshot.
+increment made before that edge and none made at it or later. Every snapshot
+also increments ``SNAPSHOT_SEQ``, so software can tell after an APB reset
+whether its write was performed. The counter registers and ``SNAPSHOT_SEQ``
+read as zero after a core reset until the first snapshot.
 
-``CONTROL.clear`` sets every counter to zero at the edge at which the core
-performs the write, and an increment due at that edge is lost. The counter
-registers are not changed by a clear. A write with both ``clear`` and
-``snapshot`` set copies the values from before the clear, so software can read
-and restart the counters without losing an increment.
+``CONTROL.clear`` restarts every counter at the edge at which the core
+performs the write: from that edge each counter holds only the increments made
+at that edge and later. The counter registers are not changed by a clear. A
+write with both ``clear`` and ``snapshot`` set copies the values from before
+the clear, so software can read and restart the counters without losing or
+repeating an increment.
+
+The edge at which the core performs a write lies between the access's setup
+phase and the rising ``pready`` that completes it. Which edge in that window
+it is, and therefore which retire or discard edges fall before it, is not
+specified. A snapshot equals the counters at one edge of that window.
 
 An event's counts, except those of discarded beats and ``BAD_TYPE``, are all
 added at one edge, its retire edge, a fixed number of cycles after its cycle 0
 (see Latency and rate). Every candidate of a beat discarded after a forced
-close is added to its class's ``IN`` and ``DISCARD`` counters together, at the
-edge at which the beat is accepted. ``BAD_TYPE`` counts at the edge at which
-its beat is accepted. So every snapshot balances exactly, modulo 2^32, whenever
-it is taken:
+close is added to its class's ``IN`` and ``DISCARD`` counters together at one
+edge, 3 cycles after the edge at which the beat is accepted. ``BAD_TYPE``
+counts at that same edge for every beat, discarded or not. So every snapshot
+balances exactly, modulo 2^32, whenever it is taken:
 ``CH_IN = CH_DISCARD + CH_TRUNCATED + CH_BAD_PHI + CH_PILEUP + CH_DROPPED +
 CH_SENT``, ``NE_IN = NE_DISCARD + NE_TRUNCATED + NE_BAD_PHI + NE_CUT +
 NE_DROPPED + NE_SENT`` and ``EVENTS_IN = EVENTS_OUT + EVENTS_DROPPED``. A
-clear keeps the balance, because it falls on one edge too. Events cut off by a
-core reset are never counted, and the reset sets every counter and counter
-register to zero.
+clear keeps the balance, because the increments of any one edge balance by
+themselves. Events cut off by a core reset are never counted, and the reset
+sets every counter, every counter register and ``SNAPSHOT_SEQ`` to zero.
 
 .. list-table::
    :header-rows: 1
@@ -548,6 +556,11 @@ register to zero.
      - ``BAD_TYPE``
      - non-null candidates with an illegal type, in open events and in
        discarded beats
+   * - 0x118
+     - ``SNAPSHOT_SEQ``
+     - snapshots performed since the core reset, bits 15:0; bits 31:16
+       read as zero. It is copied with the counters, so it counts the
+       snapshot that it belongs to
    * - 0x120
      - ``CH_IN``
      - non-null charged candidates in accepted beats
