@@ -558,9 +558,8 @@ sets every counter, every counter register and ``SNAPSHOT_SEQ`` to zero.
        discarded beats
    * - 0x118
      - ``SNAPSHOT_SEQ``
-     - snapshots performed since the core reset, bits 15:0; bits 31:16
-       read as zero. It is copied with the counters, so it counts the
-       snapshot that it belongs to
+     - snapshots performed since the core reset, bits 15:0, wrapping;
+       bits 31:16 read as zero
    * - 0x120
      - ``CH_IN``
      - non-null charged candidates in accepted beats
