@@ -65,3 +65,9 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
 
 # programs that CI needs on PATH
 CI_TOOLS = verilator verilator_coverage slang gatesyn poppy yosys eqy sby
+
+# one top-level replay of make accuracy, with {case}, {seed} and {beats} filled in by
+# dv/model/accuracy.py and the consumer always ready
+ACCURACY_SIM = poppy sim -f rtl/lpw_sim.f -f dv/tb/tb.f --top tb_top --seed {seed} \
+  --two-state=random:{seed} --two-state-module lpw_top \
+  +case={case} +seed={seed} +ready=always +beats={beats}
