@@ -20,6 +20,7 @@ module tb_consumer
   int stall;
   int unsigned state;
   longint cycle;
+  int beats_file;
 
   initial begin
     string text;
@@ -44,6 +45,11 @@ module tb_consumer
       end
     end
     cycle = 0;
+    beats_file = 0;
+    if ($value$plusargs("beats=%s", text)) begin
+      beats_file = $fopen(text, "w");
+      if (beats_file == 0) $fatal(1, "tb_consumer: cannot open +beats=%s", text);
+    end
   end
 
   always @(posedge clk) begin
@@ -57,6 +63,18 @@ module tb_consumer
         default: tready <= 1'b1;
       endcase
     end
+  end
+
+  // The consumer has no data port, so taken beats are read from the top level by name.
+  always @(posedge clk) begin
+    if (beats_file != 0 && rst_n && tready && tb_top.m_axis_tvalid === 1'b1) begin
+      $fdisplay(beats_file, "%0d %05h %032h", tb_top.m_axis_tlast, tb_top.m_axis_tuser,
+                tb_top.m_axis_tdata);
+    end
+  end
+
+  final begin
+    if (beats_file != 0) $fclose(beats_file);
   end
 
 endmodule
