@@ -92,7 +92,7 @@ mutants:
 	python3 dv/mutants/run.py --jobs $(JOBS) --build $(BUILD)/mutants --tests "$(MUTANT_TESTS)"
 
 accuracy:
-	python3 dv/model/accuracy.py
+	python3 dv/model/accuracy.py --replay $(BUILD)/accuracy --jobs $(JOBS) --simulator '$(ACCURACY_SIM)'
 
 cases:
 	python3 dv/model/write_cases.py
