@@ -41,7 +41,7 @@ module tb_consumer
       end else if ($sscanf(text, "stall:%d:%d", period, stall) == 2) begin
         mode = ReadyStall;
       end else begin
-        fail($sformatf("unknown +ready=%s", text));
+        $fatal(1, "tb_consumer: unknown +ready=%s", text);
       end
     end
     cycle = 0;
