@@ -66,7 +66,7 @@ def copy_tree(destination, test):
         if here == ROOT:
             return [name for name in names if name in top_ignore]
         if here == ROOT / "dv" / "unit":
-            return [name for name in names if name != test]
+            return [name for name in names if name != test and (here / name).is_dir()]
         return [name for name in names if name == "__pycache__"]
 
     shutil.copytree(ROOT, destination, ignore=ignore, symlinks=True)

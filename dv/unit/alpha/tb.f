@@ -9,6 +9,7 @@ rtl/lpw_acc_lane.sv
 rtl/lpw_log2.sv
 rtl/lpw_merge_lane.sv
 rtl/lpw_accum_log.sv
+dv/unit/tb_unit_pkg.sv
 dv/unit/alpha/tb_alpha_model_pkg.sv
 dv/unit/alpha/tb_alpha_env.sv
 dv/unit/alpha/tb_alpha.sv

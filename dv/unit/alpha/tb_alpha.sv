@@ -1,4 +1,5 @@
 module tb_alpha;
+  import tb_unit_pkg::*;
 
   localparam int WatchdogCycles = 20000;
 
@@ -32,25 +33,18 @@ module tb_alpha;
   end
 
   initial begin
-    int  passed;
-    int  failed;
     real worst;
     repeat (20) @(posedge clk);
     rst_n <= 1'b1;
     wait (done_full && done_layout);
-    passed = u_full.passed + u_layout.passed;
-    failed = u_full.failed + u_layout.failed;
-    worst  = u_full.worst_error > u_layout.worst_error ? u_full.worst_error : u_layout.worst_error;
+    worst = u_full.worst_error > u_layout.worst_error ? u_full.worst_error : u_layout.worst_error;
     $display("alpha worst error: %.6f", worst);
     $display("alpha accuracy: %0d alphas, log2 sum %.2f to %.2f GeV^2, %0d octaves of 48",
              u_full.accuracy_points + u_layout.accuracy_points,
              u_full.lowest_sum < u_layout.lowest_sum ? u_full.lowest_sum : u_layout.lowest_sum,
              u_full.highest_sum > u_layout.highest_sum ? u_full.highest_sum : u_layout.highest_sum,
              $countones(u_full.octaves | u_layout.octaves));
-    if (worst > 0.01) begin
-      failed++;
-      $error("tb_alpha: alpha error %.6f above 0.01", worst);
-    end
+    if (worst > 0.01) fail($sformatf("alpha error %.6f above 0.01", worst));
     $display("tb_alpha: %0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -1,6 +1,7 @@
 module tb_alpha_env
   import lpw_pkg::*;
   import tb_alpha_model_pkg::*;
+  import tb_unit_pkg::*;
 #(
     parameter int unsigned LANES = 64,
     parameter int EVENTS = 90
@@ -14,7 +15,6 @@ module tb_alpha_env
   localparam int PhaseCycles = LANES / RefsPerCycle;
   localparam int Directed = 8;
   localparam int FirstStart = 20;
-  localparam int MessageLimit = 20;
   localparam real Pi = 3.14159265358979323846;
 
   // dut ports
@@ -56,9 +56,6 @@ module tb_alpha_env
   real float_sum[EVENTS][2][LANES];
 
   int cycle;
-  int passed;
-  int failed;
-  int messages;
   real worst_error;
   real lowest_sum;
   real highest_sum;
@@ -440,9 +437,7 @@ module tb_alpha_env
 
   // check the alpha side
   task automatic note_failure(input string text);
-    failed++;
-    messages++;
-    if (messages <= MessageLimit) $error("tb_alpha LANES=%0d cycle %0d: %s", LANES, cycle, text);
+    fail($sformatf("LANES=%0d cycle %0d: %s", LANES, cycle, text));
   endtask
 
   task automatic check_alpha(input int index, input int phase, input int slot, input int actual);
@@ -521,9 +516,6 @@ module tb_alpha_env
 
   initial begin
     done = 0;
-    passed = 0;
-    failed = 0;
-    messages = 0;
     compared = 0;
     accuracy_points = 0;
     octaves = 0;

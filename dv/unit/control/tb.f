@@ -10,5 +10,6 @@ rtl/lpw_cdf_banks.sv
 rtl/lpw_counter.sv
 rtl/lpw_counters.sv
 rtl/lpw_control.sv
+dv/unit/tb_unit_pkg.sv
 +incdir+dv/unit/control
 dv/unit/control/tb_control.sv

@@ -1,6 +1,7 @@
 module tb_control;
 
   import lpw_pkg::*;
+  import tb_unit_pkg::*;
 
   localparam int unsigned ClkHalf = 870;
   localparam int unsigned WatchdogCycles = 4_000_000;
@@ -40,8 +41,6 @@ module tb_control;
   cfg_t cfg_next;
   logic [CdfBanks-1:0][CdfEntries-1:0][WeightWidth-1:0] cdf_table;
 
-  int unsigned passed = 0;
-  int unsigned failed = 0;
   int unsigned seed = 1;
 
   always #(ClkHalf) clk = !clk;
@@ -87,15 +86,6 @@ module tb_control;
       .cfg_next(cfg_next),
       .cdf_table(cdf_table)
   );
-
-  task automatic check(input bit condition, input string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      $error("tb_control: %s", what);
-    end
-  endtask
 
   // reference model of the register map
 

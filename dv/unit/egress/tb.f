@@ -1,3 +1,4 @@
 rtl/lpw_pkg.sv
 rtl/lpw_egress.sv
+dv/unit/tb_unit_pkg.sv
 dv/unit/egress/tb_egress.sv

@@ -1,5 +1,6 @@
 module tb_egress
   import lpw_pkg::*;
+  import tb_unit_pkg::*;
 #(
     parameter int unsigned LANES = 64
 );
@@ -73,9 +74,6 @@ module tb_egress
   );
 
   int cycle;
-  int passed;
-  int failed;
-  int unsigned rng;
   bit verbose;
   event_t events[MaxEvents];
   int event_count;
@@ -100,22 +98,6 @@ module tb_egress
   logic [TuserWidth-1:0] held_user;
   int overlap_cycles;
   int reset_cycle;
-
-  function automatic int unsigned rand32();
-    rng ^= rng << 13;
-    rng ^= rng >> 17;
-    rng ^= rng << 5;
-    return rng;
-  endfunction
-
-  function automatic int unsigned pick(int unsigned range);
-    return rand32() % range;
-  endfunction
-
-  task automatic fail(string what);
-    failed++;
-    $error("tb_egress: cycle %0d: %s", cycle, what);
-  endtask
 
   // event contents, mode 0 random, 1 empty, 2 full, 3 sparse
   task automatic add_event(int c0, int mode);
@@ -452,10 +434,7 @@ module tb_egress
     int base;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     verbose = $test$plusargs("verbose");
-    rng = 32'h2545_f491 ^ (seed * 32'h0101_0101 + 11);
-    if (rng == 0) rng = 1;
-    passed = 0;
-    failed = 0;
+    seed_xorshift32(32'h2545_f491 ^ (seed * 32'h0101_0101 + 11));
     cycle = 0;
     event_count = 0;
     overlap_cycles = 0;

@@ -1,5 +1,6 @@
 module tb_ingest
   import lpw_pkg::*;
+  import tb_unit_pkg::*;
 #(
     parameter int unsigned LANES = 64
 );
@@ -96,9 +97,6 @@ module tb_ingest
   );
 
   int cycle;
-  int passed;
-  int failed;
-  int unsigned rng;
   beat_t stimulus[$];
   bit stimulus_done;
   event_t events[MaxEvents];
@@ -108,23 +106,6 @@ module tb_ingest
   longint dut_count[CountFields];
   bit verbose;
   int tlast85_seen;
-
-  // xorshift so both simulators see the same stimulus
-  function automatic int unsigned rand32();
-    rng ^= rng << 13;
-    rng ^= rng >> 17;
-    rng ^= rng << 5;
-    return rng;
-  endfunction
-
-  function automatic int unsigned pick(int unsigned range);
-    return rand32() % range;
-  endfunction
-
-  task automatic fail(string what);
-    failed++;
-    $error("tb_ingest: cycle %0d: %s", cycle, what);
-  endtask
 
   // specification model pieces
   function automatic int region_of(cand_t word, cfg_t cfg);
@@ -591,10 +572,7 @@ module tb_ingest
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     verbose = $test$plusargs("verbose");
-    rng = 32'h9e37_79b9 ^ (seed * 32'h0101_0101 + 7);
-    if (rng == 0) rng = 1;
-    passed = 0;
-    failed = 0;
+    seed_xorshift32(32'h9e37_79b9 ^ (seed * 32'h0101_0101 + 7));
     cycle = 0;
     event_count = 0;
     reset_cycle = 0;

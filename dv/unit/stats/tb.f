@@ -8,5 +8,6 @@ rtl/lpw_hist.sv
 rtl/lpw_stats_scan.sv
 rtl/lpw_stats_arith.sv
 rtl/lpw_pu_stats.sv
+dv/unit/tb_unit_pkg.sv
 dv/unit/stats/tb_stats_ref_pkg.sv
 dv/unit/stats/tb_stats.sv

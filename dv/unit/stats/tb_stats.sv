@@ -3,6 +3,7 @@
 module tb_stats;
   import lpw_pkg::*;
   import tb_stats_ref_pkg::*;
+  import tb_unit_pkg::*;
 
   localparam int Lanes = 64;
   localparam int Groups = Lanes / AlphaGroupSize;
@@ -49,24 +50,6 @@ module tb_stats;
   );
 
   always #1 clk = ~clk;
-
-  // random numbers, the same sequence in every simulator
-  longint unsigned rng_state;
-
-  function automatic int unsigned rand32();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return rng_state[31:0];
-  endfunction
-
-  function automatic int rand_range(input int low, input int high);
-    return low + int'(rand32() % (high - low + 1));
-  endfunction
-
-  function automatic bit chance(input int percent);
-    return rand_range(0, 99) < percent;
-  endfunction
 
   // stimulus and expected results of every event
   typedef struct {
@@ -395,19 +378,30 @@ module tb_stats;
   endtask
 
   // scoring
-  int passed;
-  int failed;
   int next_result;
 
   function automatic void check_region(input int e, input int r, input region_stats_t got,
                                        input region_stats_t want);
     if (got !== want) begin
-      failed++;
-      $error(
-          "event %0d region %0d: median %0d/%0d zero %0d/%0d sig %0h/%0h exp %0d/%0d %0d/%0d %0d%0d/%0d%0d",
-          e, r, $signed(got.median), $signed(want.median), got.gain_zero, want.gain_zero,
-          got.gain_sig, want.gain_sig, $signed(got.gain_exp), $signed(want.gain_exp), got.total,
-          want.total, got.fallback, got.floored, want.fallback, want.floored);
+      fail($sformatf(
+           "event %0d region %0d: median %0d/%0d zero %0d/%0d sig %0h/%0h exp %0d/%0d %0d/%0d %0d%0d/%0d%0d",
+           e,
+           r,
+           signed'(got.median),
+           signed'(want.median),
+           got.gain_zero,
+           want.gain_zero,
+           got.gain_sig,
+           want.gain_sig,
+           signed'(got.gain_exp),
+           signed'(want.gain_exp),
+           got.total,
+           want.total,
+           got.fallback,
+           got.floored,
+           want.fallback,
+           want.floored
+           ));
     end else begin
       passed++;
     end
@@ -417,8 +411,7 @@ module tb_stats;
     if (rst_n && stats_valid) begin
       while (next_result < event_count && events[next_result].killed) next_result++;
       if (next_result >= event_count) begin
-        failed++;
-        $error("statistics without an event at cycle %0d", cycle);
+        fail($sformatf("statistics without an event at cycle %0d", cycle));
       end else begin
         ctx_t want_ctx;
         want_ctx = '0;
@@ -426,13 +419,15 @@ module tb_stats;
         want_ctx.seq = SeqWidth'(next_result);
         want_ctx.charged_count = CountWidth'(next_result);
         if (cycle != events[next_result].start + TimeStats) begin
-          failed++;
-          $error("event %0d: statistics at cycle %0d, expected %0d", next_result, cycle,
-                 events[next_result].start + TimeStats);
+          fail($sformatf(
+               "event %0d: statistics at cycle %0d, expected %0d",
+               next_result,
+               cycle,
+               events[next_result].start + TimeStats
+               ));
         end
         if (stats_ctx !== want_ctx) begin
-          failed++;
-          $error("event %0d: wrong context", next_result);
+          fail($sformatf("event %0d: wrong context", next_result));
         end
         for (int r = 0; r < Regions; r++) begin
           check_region(next_result, r, stats[r], events[next_result].expected[r]);
@@ -447,10 +442,7 @@ module tb_stats;
     rst_n = 1'b0;
     seed  = 1;
     void'($value$plusargs("seed=%d", seed));
-    rng_state = 64'h9e37_79b9_7f4a_7c15 ^ longint'(seed);
-    repeat (4) void'(rand32());
-    passed = 0;
-    failed = 0;
+    seed_xorshift64(64'h9e37_79b9_7f4a_7c15 ^ longint'(seed));
     next_result = 0;
     cycle = 0;
     plan_events();
@@ -466,8 +458,8 @@ module tb_stats;
       drive_cycle(cycle);
     end
     if (next_result < event_count) begin
-      failed++;
-      $error("watchdog: %0d of %0d events scored by cycle %0d", next_result, event_count, cycle);
+      fail($sformatf(
+           "watchdog: %0d of %0d events scored by cycle %0d", next_result, event_count, cycle));
     end
     repeat (10) @(negedge clk);
     if ($test$plusargs("tally")) begin

@@ -2,6 +2,7 @@
 
 module tb_weight;
   import lpw_pkg::*;
+  import tb_unit_pkg::*;
 
   localparam int Lanes = 64;
   localparam int Groups = Lanes / AlphaGroupSize;
@@ -57,23 +58,6 @@ module tb_weight;
   );
 
   always #1 clk = ~clk;
-
-  longint unsigned rng_state;
-
-  function automatic int unsigned rand32();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return rng_state[31:0];
-  endfunction
-
-  function automatic int rand_range(input int low, input int high);
-    return low + int'(rand32() % (high - low + 1));
-  endfunction
-
-  function automatic bit chance(input int percent);
-    return rand_range(0, 99) < percent;
-  endfunction
 
   typedef logic [CdfEntries-1:0][WeightWidth-1:0] table_t;
 
@@ -310,8 +294,6 @@ module tb_weight;
   endtask
 
   // scoring
-  int passed;
-  int failed;
   int next_claim;
   int next_group;
   int next_event;
@@ -330,9 +312,14 @@ module tb_weight;
             && alpha_a != -32768 && alpha_b > alpha_a
             && alpha_a > int'(events[e].stats[events[e].region[a]].median)
             && got_weight[b] < got_weight[a]) begin
-          failed++;
-          $error("event %0d: weight %0d at alpha %0d below weight %0d at alpha %0d", e,
-                 got_weight[b], alpha_b, got_weight[a], alpha_a);
+          fail($sformatf(
+               "event %0d: weight %0d at alpha %0d below weight %0d at alpha %0d",
+               e,
+               got_weight[b],
+               alpha_b,
+               got_weight[a],
+               alpha_a
+               ));
         end
       end
     end
@@ -342,8 +329,7 @@ module tb_weight;
     if (rst_n && claim_valid) begin
       if (next_claim >= event_count || cycle != events[next_claim].start + TimeClaim
           || claim_ctx !== events[next_claim].ctx) begin
-        failed++;
-        $error("claim %0d at cycle %0d wrong", next_claim, cycle);
+        fail($sformatf("claim %0d at cycle %0d wrong", next_claim, cycle));
       end else begin
         passed++;
       end
@@ -356,8 +342,7 @@ module tb_weight;
       cuts = 0;
       if (e >= event_count || cycle != events[e].start + TimeWeightOut + next_group
           || neutral_group != AlphaGroupWidth'(next_group)) begin
-        failed++;
-        $error("neutral group %0d of event %0d at cycle %0d wrong", next_group, e, cycle);
+        fail($sformatf("neutral group %0d of event %0d at cycle %0d wrong", next_group, e, cycle));
       end else begin
         for (int k = 0; k < AlphaGroupSize; k++) begin
           int slot;
@@ -366,25 +351,36 @@ module tb_weight;
           got_keep[slot] = neutrals[k].keep;
           if (events[e].valid[slot] && !events[e].expected[slot].keep) cuts++;
           if (events[e].valid[slot] && neutrals[k].word.weight > WeightOne) begin
-            failed++;
-            $error("event %0d slot %0d: weight %0h above one", e, slot, neutrals[k].word.weight);
+            fail($sformatf(
+                 "event %0d slot %0d: weight %0h above one", e, slot, neutrals[k].word.weight));
           end
           if (neutrals[k].keep !== events[e].expected[slot].keep
               || (events[e].valid[slot] && neutrals[k].word !== events[e].expected[slot].word)) begin
-            failed++;
-            $error("event %0d slot %0d: keep %0d/%0d weight %0h/%0h pt %0d/%0d word %0h/%0h", e,
-                   slot, neutrals[k].keep, events[e].expected[slot].keep, neutrals[k].word.weight,
-                   events[e].expected[slot].word.weight, neutrals[k].word.pt,
-                   events[e].expected[slot].word.pt, neutrals[k].word,
-                   events[e].expected[slot].word);
+            fail($sformatf(
+                 "event %0d slot %0d: keep %0d/%0d weight %0h/%0h pt %0d/%0d word %0h/%0h",
+                 e,
+                 slot,
+                 neutrals[k].keep,
+                 events[e].expected[slot].keep,
+                 neutrals[k].word.weight,
+                 events[e].expected[slot].word.weight,
+                 neutrals[k].word.pt,
+                 events[e].expected[slot].word.pt,
+                 neutrals[k].word,
+                 events[e].expected[slot].word
+                 ));
           end else begin
             passed++;
           end
         end
         if (int'(count.neutral_cut) != cuts) begin
-          failed++;
-          $error("event %0d group %0d: %0d cuts counted, %0d expected", e, next_group,
-                 count.neutral_cut, cuts);
+          fail($sformatf(
+               "event %0d group %0d: %0d cuts counted, %0d expected",
+               e,
+               next_group,
+               count.neutral_cut,
+               cuts
+               ));
         end
       end
       next_group++;
@@ -394,8 +390,7 @@ module tb_weight;
         next_event++;
       end
     end else if (rst_n && count.neutral_cut != '0) begin
-      failed++;
-      $error("cuts counted outside a neutral group at cycle %0d", cycle);
+      fail($sformatf("cuts counted outside a neutral group at cycle %0d", cycle));
     end
   end
 
@@ -404,10 +399,7 @@ module tb_weight;
     rst_n = 1'b0;
     seed  = 1;
     void'($value$plusargs("seed=%d", seed));
-    rng_state = 64'h2545_f491_4f6c_dd1d ^ longint'(seed);
-    repeat (4) void'(rand32());
-    passed = 0;
-    failed = 0;
+    seed_xorshift64(64'h2545_f491_4f6c_dd1d ^ longint'(seed));
     next_claim = 0;
     next_group = 0;
     next_event = 0;
@@ -442,8 +434,8 @@ module tb_weight;
       end
     end
     if (next_event < event_count) begin
-      failed++;
-      $error("watchdog: %0d of %0d events scored by cycle %0d", next_event, event_count, cycle);
+      fail($sformatf(
+           "watchdog: %0d of %0d events scored by cycle %0d", next_event, event_count, cycle));
     end
     repeat (10) @(negedge clk);
     $display("tb_weight: %0d passed, %0d failed", passed, failed);
