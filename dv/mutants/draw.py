@@ -295,13 +295,17 @@ def line_class(path, code, in_reset):
     return "control" if "control" in classes else "datapath"
 
 
-def eligible_lines(path):
-    """Yield (line number, text, in_reset) for every line an operator may rewrite."""
-    lines = path.read_text().splitlines()
-    guard_depth = 0
+def design_lines(lines):
+    """Yield (line number, text, code) for every line of design logic.
+
+    Comments, assertion statements, property and sequence blocks, and both
+    branches of `ifdef and `ifndef SYNTHESIS, which only one of simulation and
+    synthesis sees, are left out.
+    """
+    guards = []
     in_assertion = False
+    in_property = False
     in_block_comment = False
-    reset_indent = None
     for number, line in enumerate(lines, 1):
         stripped = line.strip()
         if in_block_comment:
@@ -310,30 +314,144 @@ def eligible_lines(path):
         if stripped.startswith("/*"):
             in_block_comment = "*/" not in stripped
             continue
-        if re.match(r"`ifn?def\s+SYNTHESIS\b", stripped) or (guard_depth and stripped.startswith("`if")):
-            guard_depth += 1
+        directive = re.match(r"`(ifdef|ifndef|endif)\b\s*(\w*)", stripped)
+        if directive:
+            kind, name = directive.groups()
+            if kind != "endif":
+                guards.append(name == "SYNTHESIS")
+            elif guards:
+                guards.pop()
             continue
-        if guard_depth:
-            if stripped.startswith("`endif"):
-                guard_depth -= 1
+        if any(guards):
             continue
         code, _ = split_comment(line)
         code_stripped = code.strip()
         if in_assertion:
             in_assertion = not code_stripped.endswith(";")
             continue
+        if in_property:
+            in_property = not re.match(r"end(property|sequence)\b", code_stripped)
+            continue
         if not code_stripped or code_stripped.startswith("`"):
             continue
+        if re.match(r"(property|sequence)\b", code_stripped):
+            in_property = True
+            continue
+        labelled = re.match(r"\w+\s*:\s*(assert|assume|cover)\b", code_stripped)
+        if re.match(r"(assert|assume|cover)\b", code_stripped) or labelled:
+            in_assertion = not code_stripped.endswith(";")
+            continue
+        yield number, line, code
+
+
+# lines whose logic reaches only assertions
+
+DECLARATION_WORDS = {
+    "module", "endmodule", "import", "input", "inout", "parameter", "localparam", "typedef",
+    "logic", "wire", "reg", "bit", "int", "integer", "genvar", "function", "endfunction", "task",
+    "endtask", "struct", "enum", "union",
+}
+IDENTIFIER = re.compile(r"(?<![\w$'.`])[A-Za-z_]\w*")
+CONTROL_HEAD = re.compile(r"(?:unique0?\s+|priority\s+)?"
+                          r"(?:if|case|casez|for|always_ff|always_comb|always_latch|always)\b\s*@?\s*(?=\()")
+CASE_LABEL = re.compile(r"^(?:default|[\w'.]+(?:\s*,\s*[\w'.]+)*)\s*:(?!:)\s*")
+STRUCTURE = re.compile(r"\b(?:begin|end|else|endcase|endgenerate)\b(?:\s*:\s*\w+)?")
+ASSIGNMENT = re.compile(r"^(?:assign\s+)?(\{[^{}]*\}|[A-Za-z_]\w*(?:\[[^\[\]]*\]|\.\w+)*)\s*(?:<=|=)(?!=)")
+
+
+def _statement(code):
+    """The signals that the statement on a line assigns, and the names that the line reads."""
+    text = code.strip()
+    rest = re.sub(r"^(?:end\s+)?(?:else\s+)?", "", text)
+    head = CONTROL_HEAD.match(rest)
+    if head:
+        close = _matching_paren(rest, head.end())
+        rest = rest[close + 1:].strip() if close > 0 else ""
+    else:
+        rest = CASE_LABEL.sub("", rest, count=1)
+    assignment = ASSIGNMENT.match(rest)
+    if not assignment:
+        return set(), set(IDENTIFIER.findall(text))
+    left = assignment.group(1)
+    if left.startswith("{"):
+        targets = set(IDENTIFIER.findall(left))
+    else:
+        targets = {IDENTIFIER.match(left).group(0)}
+    before = text[:len(text) - len(rest)]
+    reads = set(IDENTIFIER.findall(before + " " + rest[assignment.end():]))
+    return targets, reads | (set(IDENTIFIER.findall(left)) - targets)
+
+
+def assertion_only_lines(lines):
+    """Numbers of the design lines whose results reach only assertions.
+
+    A signal is live when it is an output port, or when a live line or a line
+    that assigns nothing reads it. A line is live when it assigns a live signal
+    or governs (by indentation) a live line. Every other line that assigns or
+    governs feeds only assertions, or nothing at all.
+    """
+    entries = []
+    live_names = set()
+    statement = None
+    for number, line, code in design_lines(lines):
+        stripped = code.strip()
+        first = re.match(r"\w+", stripped)
+        first_word = first.group(0) if first else ""
+        if statement is not None:
+            statement["reads"] |= set(IDENTIFIER.findall(stripped))
+            statement["lines"].append(number)
+            if stripped.endswith(";"):
+                statement = None
+            continue
+        if first_word in ("output", "inout"):
+            live_names.update(IDENTIFIER.findall(stripped)[-1:])
+            continue
+        if first_word in DECLARATION_WORDS or re.match(r"\w+_[te]\b\s*(\[|[A-Za-z_])", stripped):
+            continue
+        targets, reads = _statement(stripped)
+        entry = {"lines": [number], "indent": len(line) - len(line.lstrip()), "code": stripped,
+                 "targets": targets, "reads": reads, "governs": []}
+        entries.append(entry)
+        if targets and not stripped.endswith(";"):
+            statement = entry
+
+    for index, entry in enumerate(entries):
+        if entry["targets"] or entry["code"].endswith(";"):
+            continue
+        for later in entries[index + 1:]:
+            same_level = later["indent"] == entry["indent"] and re.match(r"(end|else)\b", later["code"])
+            if later["indent"] <= entry["indent"] and not same_level:
+                break
+            entry["governs"].append(later)
+
+    found = [entry for entry in entries if not entry["targets"] and not entry["governs"]
+             and re.search(r"\w", STRUCTURE.sub("", entry["code"]))]
+    while True:
+        for entry in found:
+            entry["live"] = True
+            live_names |= entry["reads"]
+        found = [entry for entry in entries if not entry.get("live")
+                 and (entry["targets"] & live_names or any(item.get("live") for item in entry["governs"]))]
+        if not found:
+            break
+    return {number for entry in entries
+            if (entry["targets"] or entry["governs"]) and not entry.get("live")
+            for number in entry["lines"]}
+
+
+def eligible_lines(path):
+    """Yield (line number, text, in_reset) for every line an operator may rewrite."""
+    lines = path.read_text().splitlines()
+    assertion_only = assertion_only_lines(lines)
+    reset_indent = None
+    for number, line, code in design_lines(lines):
+        code_stripped = code.strip()
         indent = len(line) - len(line.lstrip())
         if reset_indent is not None and indent == reset_indent and code_stripped.startswith("end"):
             reset_indent = None
             continue
         first = re.match(r"[\w$]+", code_stripped)
         first_word = first.group(0) if first else ""
-        labelled = re.match(r"\w+\s*:\s*(assert|assume|cover)\b", code_stripped)
-        if first_word in ("assert", "assume", "cover") or labelled:
-            in_assertion = not code_stripped.endswith(";")
-            continue
         if RESET_IF.match(code_stripped):
             reset_indent = indent
             continue
@@ -344,6 +462,8 @@ def eligible_lines(path):
         if code_stripped.startswith(".") or re.match(r"[A-Z]\w*\s*=[^=]", code_stripped):
             continue
         if re.search(r"\bbegin\s*:", code_stripped):
+            continue
+        if number in assertion_only:
             continue
         yield number, line, reset_indent is not None
 
