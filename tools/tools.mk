@@ -25,6 +25,9 @@ MACRO_LIBS = $(MACRO_NAMES:%=$(ASAP7_LIB_DIR)/%.lib)
 LINT_VERILATOR = verilator --lint-only -Wall --top-module lpw_top -GLANES=$(1) lint/verilator.vlt -f rtl/lpw_sim.f
 LINT_SLANG = slang --quiet --top lpw_top -G LANES=$(1) -Werror --error-limit 0 -f rtl/lpw_sim.f
 
+# formatter, with failsafe_success off so that a file it cannot parse fails instead of passing unchanged
+FORMAT = verible-verilog-format --flagfile=lint/verible_format.flags --failsafe_success=false
+
 # elaboration check of the product build
 ELAB = gatesyn lint --top lpw_top -G LANES=$(LANES) --rules chip --no-latches --portable \
   $(foreach model,$(MACRO_MODELS),--ours $(model)) -f rtl/lpw.f
@@ -64,7 +67,7 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
   -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
 # programs that CI needs on PATH
-CI_TOOLS = verilator verilator_coverage slang gatesyn poppy yosys eqy sby
+CI_TOOLS = verilator verilator_coverage slang gatesyn poppy yosys eqy sby verible-verilog-format
 
 # one top-level replay of make accuracy, with {case}, {seed} and {beats} filled in by
 # dv/model/accuracy.py and the consumer always ready
