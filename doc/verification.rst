@@ -32,7 +32,7 @@ Testbench
      - Replays the ``E`` and ``B`` records with their idle cycles and holds
        each beat until ``s_axis_tready``. It resets with the core.
    * - APB host (``tb_apb_host``)
-     - Performs the ``W`` and ``R`` records in order, with 0 to 3 idle
+     - Performs the ``W``, ``R`` and ``K`` records in order, with 0 to 3 idle
        ``pclk`` cycles between accesses and random ``pprot``, and checks
        ``pslverr`` and ``prdata``. A refused read must return zero. Every
        access must complete within 2,000 ``pclk`` cycles.
@@ -44,9 +44,10 @@ Testbench
      - Input rules, drop prediction, output comparison, latency and rate,
        and the weight invariants.
    * - end of test
-     - Reads every counter over APB, prints the measurements and cover
-       counts, and exits through ``$fatal`` if any check failed. A watchdog
-       (``+timeout``, 2,000,000 cycles) fails a test that hangs.
+     - Takes a counter snapshot, reads every counter register, prints the
+       measurements and cover counts, and exits through ``$fatal`` if any
+       check failed. A watchdog (``+timeout``, 2,000,000 cycles) fails a test
+       that hangs.
 
 Replay rules
 ~~~~~~~~~~~~
@@ -72,6 +73,31 @@ performed one must return the ID and not the answer of the abandoned read.
 The same bound is applied after an APB reset. Expected output events of the
 epoch that had not fully left are forgotten at a core reset, and expected
 values after it come from the model's next epoch.
+
+A ``K`` record takes a snapshot or clears the counters while traffic runs,
+where the model cannot give the values. Its mode is ``snap`` (a write of
+``CONTROL.snapshot``), ``clear`` (``snapshot`` and ``clear`` together),
+``zero`` (``clear`` alone) or ``hold`` (no write). Every mode but ``zero``
+then reads all 20 counter registers. The record starts its write a given
+number of cycles after the first beat of the event before it, and the event
+after it waits until the write has started, so the write meets that event's
+beats, the retire edges of earlier events and the discarded beats of long
+events.
+
+The testbench checks these records against its own count of the counters.
+For every event the model writes a ``C`` record with the counts that land at
+its retire edge (211 cycles after cycle 0, ``RetireCycles`` in ``tb_pkg``),
+as if the event were sent. For every beat with a bad type or discarded
+candidates it writes an ``A`` record with the counts that land at the beat's
+edge. The testbench adds each event's counts at its retire edge, moved to the
+dropped counters when it predicted the drop, and each ``A`` record's counts
+at the edge at which the beat is accepted. The core performs a ``CONTROL``
+write at an edge that the testbench does not know exactly, so the snapshot
+must equal the count before one of the edges from the one before the access
+starts to the one after it completes, less the count removed by the last
+clear. A clear leaves the same uncertainty, so the testbench keeps every count
+that the clear may have removed, and the next snapshot keeps only those that
+fit.
 
 Checkers
 --------
@@ -123,8 +149,14 @@ Checkers
        For neutrals of one event and region above the median, the weight
        never falls as alpha rises.
    * - counters
-     - Every counter equals its ``N`` record corrected for the observed
-       drops, and each class balances whenever the expected counts do.
+     - Every snapshot balances exactly (``CH_IN``, ``NE_IN`` and
+       ``EVENTS_IN`` against their causes), equals the count at one edge of
+       its access, and no counter falls from the previous snapshot unless a
+       clear came between. The counter registers keep their values until the
+       next snapshot and read zero after a core reset. At the end every
+       counter equals its ``N`` record corrected for the observed drops and
+       for the clears, and the ``C`` and ``A`` records add up to the ``N``
+       records.
    * - APB
      - ``pready`` and ``pslverr`` are known in the access phase, and read
        data is known on a performed read. A write with ``pstrb`` of 0111 is
@@ -217,6 +249,19 @@ Tests
      - always, random 50 %
      - Core reset in mid-event and after the traffic, APB reset while events
        stream, and an access in flight at each.
+   * - snapshot
+     - snapshot
+     - 700 of 1,500 cycles stalled
+     - Counter snapshots, clears with and without a snapshot, and register
+       reads while events are dropped and discarded, at retire edges and
+       among the discarded beats of long events. Registers before the first
+       snapshot, exact values once drained, and a refused write with
+       ``snapshot`` and ``clear`` set.
+   * - snapshot_random
+     - snapshot
+     - random 60 %
+     - The same with backpressure and no drops, with ``pclk`` equal to
+       ``clk``.
 
 Cover points
 ------------
@@ -266,9 +311,18 @@ The testbench prints every cover point with its count as
    * - ``apply``, ``cdf_select_write``, ``table_write``, ``counter_clear``
      - configuration traffic
      - regs, retune, window
-   * - ``stat_readback``, ``weight_monotonic_pair``, ``counter_balance``
+   * - ``stat_readback``, ``weight_monotonic_pair``, ``counter_balance``,
+       ``snapshot``
      - the invariant checks ran
      - every test
+   * - ``snapshot_in_traffic``, ``snapshot_increment_in_window``
+     - a snapshot taken before the last event's retire edge, and one whose
+       access spans an increment
+     - snapshot
+   * - ``snapshot_clear``, ``clear_in_traffic``, ``counter_hold``
+     - a clear with a snapshot, a clear alone before the last event's retire
+       edge, counter registers read again without a snapshot
+     - snapshot
 
 Running
 -------

@@ -10,7 +10,7 @@ TIME_STATS = 190
 TIME_CDF_LAST_USE = 209
 REGIONS = 4
 WORD_MASK = (1 << 64) - 1
-COUNTER_MAX = 0xFFFFFFFF
+COUNTER_MASK = 0xFFFFFFFF
 
 ID_VALUE = 0x4C500100
 
@@ -63,6 +63,7 @@ COUNTERS = {
 COUNTER_AT = {address: name for name, address in COUNTERS.items()}
 DROP_DEPENDENT = {"EVENTS_OUT", "EVENTS_DROPPED", "CH_DROPPED", "CH_SENT", "NE_DROPPED",
                   "NE_SENT"}
+SNAPSHOT_MODES = ("snap", "clear", "zero", "hold")
 
 CHARGED_TYPES = (1, 2, 3)
 NEUTRAL_TYPES = (4, 5)
@@ -120,6 +121,7 @@ def ingest(beats, lanes, cfg):
     """slot assignment, flags and ingest counts of one event's beats"""
     counts = dict.fromkeys(("BAD_TYPE", "CH_IN", "CH_DISCARD", "CH_TRUNCATED", "CH_BAD_PHI",
                             "NE_IN", "NE_DISCARD", "NE_TRUNCATED", "NE_BAD_PHI"), 0)
+    beat_counts = []
     slots = {"ch": [], "ne": []}
     truncated = False
     cycle = 0
@@ -130,6 +132,7 @@ def ingest(beats, lanes, cfg):
             cycle += idle + 1
         last_cycle = cycle
         discard = cycle > TIME_CLOSE
+        at_accept = {"BAD_TYPE": 0, "ch": 0, "ne": 0}
         for word in (data & WORD_MASK, data >> 64):
             fields = split_word(word)
             if fields["pt"] == 0:
@@ -137,11 +140,13 @@ def ingest(beats, lanes, cfg):
             kind = word_class(fields["type"])
             if kind is None:
                 counts["BAD_TYPE"] += 1
+                at_accept["BAD_TYPE"] += 1
                 continue
             prefix = kind.upper()
             counts[prefix + "_IN"] += 1
             if discard:
                 counts[prefix + "_DISCARD"] += 1
+                at_accept[kind] += 1
             elif not -720 <= fields["phi"] <= 719:
                 counts[prefix + "_BAD_PHI"] += 1
             elif len(slots[kind]) >= lanes:
@@ -150,10 +155,11 @@ def ingest(beats, lanes, cfg):
             else:
                 fields["region"] = region_of(fields["eta"], cfg)
                 slots[kind].append(fields)
+        beat_counts.append(at_accept)
         if last:
             closed = True
             break
-    return {"slots": slots, "counts": counts, "truncated": truncated,
+    return {"slots": slots, "counts": counts, "beat_counts": beat_counts, "truncated": truncated,
             "overlong": last_cycle > TIME_CLOSE, "last_cycle": last_cycle, "closed": closed}
 
 
@@ -188,6 +194,10 @@ class Block:
         self.applied = False
         self.banks = [list(CDF_DEFAULT), list(CDF_DEFAULT)]
         self.counters = dict.fromkeys(COUNTERS, 0)
+        self.counters_known = True
+        self.totals = dict.fromkeys(COUNTERS, 0)
+        self.counter_regs = dict.fromkeys(COUNTERS, 0)
+        self.counter_regs_known = True
         self.previous_cfg = None
         self.history = [deque() for _ in range(REGIONS)]
         self.bins = [[0] * arith.BINS for _ in range(REGIONS)]
@@ -207,7 +217,17 @@ class Block:
         self.drained = True
 
     def count(self, name, amount=1):
-        self.counters[name] = min(COUNTER_MAX, self.counters[name] + amount)
+        self.counters[name] = (self.counters[name] + amount) & COUNTER_MASK
+        self.totals[name] = (self.totals[name] + amount) & COUNTER_MASK
+
+    def snapshot_in_traffic(self, mode):
+        """a snapshot, clear or register read whose timing the stimulus does not fix"""
+        if mode not in SNAPSHOT_MODES:
+            raise ValueError("unknown snapshot mode " + mode)
+        if mode in ("snap", "clear"):
+            self.counter_regs_known = False
+        if mode in ("clear", "zero"):
+            self.counters_known = False
 
     # timing bounds used to refuse accesses whose outcome the stimulus does not fix
 
@@ -336,11 +356,17 @@ class Block:
         if kind == "control":
             apply = data & 1
             clear = (data >> 1) & 1
+            snapshot = (data >> 2) & 1
             if apply and (self.pending or not cdf_valid(self.banks[self.staged["cdf_bank"]])):
                 return 1
+            if snapshot:
+                self._require_drained("a counter snapshot")
+                self.counter_regs = dict(self.counters)
+                self.counter_regs_known = self.counters_known
             if clear:
                 self._require_drained("a counter clear")
                 self.counters = dict.fromkeys(COUNTERS, 0)
+                self.counters_known = True
             if apply:
                 self.pending = True
             return 0
@@ -390,8 +416,9 @@ class Block:
                 return stat["total"] | stat["fallback"] << 16 | stat["floored"] << 17, 0
             return stat["median"] & 0xFFFFFFFF, 0
         if kind == "counter":
-            self._require_drained("a counter")
-            return self.counters[COUNTER_AT[address]], 0
+            if not self.counter_regs_known:
+                raise AmbiguousAccess("counter registers read after a snapshot in traffic")
+            return self.counter_regs[COUNTER_AT[address]], 0
         bank = 0 if address < ADDR_CDF[1] else 1
         return self.banks[bank][(address - ADDR_CDF[bank]) >> 2], 0
 
@@ -448,11 +475,11 @@ class Block:
         if not parsed["closed"]:
             raise ValueError("an event must end with a tlast beat")
         self.recent.append({"bank": cfg["cdf_bank"], "last_cycle": parsed["last_cycle"]})
-        for name, amount in parsed["counts"].items():
-            self.count(name, amount)
-        self.count("EVENTS_IN")
-        self.count("EVENTS_OVERLONG", int(parsed["overlong"]))
-        self.count("EVENTS_TRUNCATED", int(parsed["truncated"]))
+        for beat in parsed["beat_counts"]:
+            self.count("BAD_TYPE", beat["BAD_TYPE"])
+            for kind in ("ch", "ne"):
+                self.count(kind.upper() + "_IN", beat[kind])
+                self.count(kind.upper() + "_DISCARD", beat[kind])
         slots = parsed["slots"]
         alphas = event_alphas(slots, self.lanes, cfg)
 
@@ -499,11 +526,24 @@ class Block:
                 word = cand["word"] & ~(0xFFFF << 48) & ~0xFFFF
                 words.append(word | pt_out | weight << 48)
         neutral_sent = len(words) - charged_sent
-        self.count("CH_PILEUP", sum(1 for c in slots["ch"] if c["pv"] == 0))
-        self.count("NE_CUT", cut)
-        self.count("EVENTS_OUT")
-        self.count("CH_SENT", charged_sent)
-        self.count("NE_SENT", neutral_sent)
+
+        # every count but discards and bad types lands at the retire edge, as if sent
+        counts = parsed["counts"]
+        retire = dict.fromkeys(COUNTERS, 0)
+        retire["EVENTS_IN"] = 1
+        retire["EVENTS_OUT"] = 1
+        retire["EVENTS_OVERLONG"] = int(parsed["overlong"])
+        retire["EVENTS_TRUNCATED"] = int(parsed["truncated"])
+        for prefix in ("CH", "NE"):
+            retire[prefix + "_IN"] = counts[prefix + "_IN"] - counts[prefix + "_DISCARD"]
+            retire[prefix + "_TRUNCATED"] = counts[prefix + "_TRUNCATED"]
+            retire[prefix + "_BAD_PHI"] = counts[prefix + "_BAD_PHI"]
+        retire["CH_PILEUP"] = sum(1 for c in slots["ch"] if c["pv"] == 0)
+        retire["CH_SENT"] = charged_sent
+        retire["NE_CUT"] = cut
+        retire["NE_SENT"] = neutral_sent
+        for name, amount in retire.items():
+            self.count(name, amount)
 
         out_beats = []
         padded = words if words else [0]
@@ -514,4 +554,5 @@ class Block:
         tuser = seq | int(parsed["truncated"]) << 16 | int(parsed["overlong"]) << 17
         return {"seq": seq, "tuser": tuser, "beats": out_beats, "charged_sent": charged_sent,
                 "neutral_sent": neutral_sent, "stats": stats, "stats_float": stats_float,
-                "neutrals": neutrals, "cfg": cfg, "parsed": parsed, "alphas": alphas}
+                "neutrals": neutrals, "cfg": cfg, "parsed": parsed, "alphas": alphas,
+                "retire": retire, "beat_counts": parsed["beat_counts"]}

@@ -236,6 +236,47 @@ def test_apply_at_boundary():
     assert block.active["r0_sq"] == 1000
 
 
+def test_retire_and_beat_counts_add_up():
+    case = write_cases.Case("mixed", 3)
+    write_cases.case_mixed(case)
+    totals = dict.fromkeys(case.block.totals, 0)
+    for result in case.results:
+        for name, value in result["retire"].items():
+            totals[name] += value
+        retire = result["retire"]
+        assert retire["BAD_TYPE"] == retire["CH_DISCARD"] == retire["NE_DISCARD"] == 0
+        assert retire["CH_IN"] == sum(retire[n] for n in ("CH_TRUNCATED", "CH_BAD_PHI",
+                                                           "CH_PILEUP", "CH_SENT"))
+        assert retire["NE_IN"] == sum(retire[n] for n in ("NE_TRUNCATED", "NE_BAD_PHI",
+                                                           "NE_CUT", "NE_SENT"))
+        for beat in result["beat_counts"]:
+            totals["BAD_TYPE"] += beat["BAD_TYPE"]
+            for kind in ("CH", "NE"):
+                totals[kind + "_IN"] += beat[kind.lower()]
+                totals[kind + "_DISCARD"] += beat[kind.lower()]
+    assert totals == case.block.totals
+
+
+def test_snapshot_and_clear():
+    block = Block()
+    block.event(ev.pack([make_word(10, 0, 0, 1, 1), make_word(10, 0, 0, 4)]))
+    block.drain()
+    assert block.apb_read(0x100) == (0, 0)
+    assert block.apb_write(0x004, 4) == 0
+    assert block.apb_read(0x100) == (1, 0) and block.apb_read(0x120) == (1, 0)
+    assert block.apb_write(0x004, 2) == 0
+    assert block.apb_read(0x100) == (1, 0)
+    block.event(ev.pack([make_word(10, 0, 0, 1, 1)]))
+    block.drain()
+    assert block.apb_write(0x004, 6) == 0
+    assert block.apb_read(0x100) == (1, 0)
+    assert block.apb_write(0x004, 4) == 0
+    assert block.apb_read(0x100) == (0, 0) and block.totals["EVENTS_IN"] == 2
+    block.counters["CH_IN"] = 0xFFFFFFFF
+    block.count("CH_IN", 2)
+    assert block.counters["CH_IN"] == 1
+
+
 def main():
     tests = [(name, f) for name, f in sorted(globals().items()) if name.startswith("test_")]
     failed = 0

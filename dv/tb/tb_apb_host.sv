@@ -30,6 +30,8 @@ module tb_apb_host
   bit read_err;
   bit abandoned;
   bit refused_by_reset;
+  longint window_first;
+  longint window_last;
 
   always @(negedge rst_n) if (busy) core_reset_hit = 1;
 
@@ -52,6 +54,7 @@ module tb_apb_host
     pstrb = write ? strb : 4'(next_random(state));
     pprot = 3'(next_random(state));
     if (record >= 0) apb_started = record + 1;
+    window_first = clk_edge;
     @(posedge pclk);
     if (!presetn) begin
       abandoned = 1;
@@ -79,6 +82,7 @@ module tb_apb_host
       end
     end
     refused_by_reset = core_reset_hit || !rst_n;
+    window_last = clk_edge + 1;
     #(Hold);
     psel = 1'b0;
     penable = 1'b0;
@@ -169,9 +173,10 @@ module tb_apb_host
     if (read_err && expect_err && !refused_by_reset)
       cover_refusal(write, stim[i].addr, stim[i].data);
     if (!read_err && write && stim[i].addr == AddrControl && stim[i].data[0]) cover_hit("apply");
+    if (!read_err && write && stim[i].addr == AddrControl && stim[i].data[2]) snapshot_known = 0;
     if (!read_err && write && stim[i].addr == AddrControl && stim[i].data[1]) begin
       cover_hit("counter_clear");
-      clear_time = $realtime;
+      clear_performed(window_first, window_last);
     end
     if (!read_err && write && stim[i].addr == AddrCdfSelect) cover_hit("cdf_select_write");
     if (!read_err && write && stim[i].addr >= AddrCdf0) cover_hit("table_write");
@@ -244,6 +249,19 @@ module tb_apb_host
           drain(i);
           drain_state[i] = 1;
         end
+        // a counter record meets the traffic: it starts idle cycles after the
+        // first beat of the event before it, and the next event waits for it
+        RecCounters: begin
+          if (prev_event[i] >= 0) begin
+            wait (upstream_done > prev_event[i] + 1);
+            while (clk_edge < last_event_edge + stim[i].idle) @(posedge clk);
+          end else begin
+            repeat (stim[i].idle) @(posedge clk);
+          end
+          @(posedge pclk);
+          gap();
+          counter_record(i);
+        end
         RecResetCore, RecResetApb: begin
           in_flight(i);
           wait (reset_state.exists(i) && reset_state[i] >= 2);
@@ -311,16 +329,58 @@ module tb_apb_host
     end
   endtask
 
-  // counters at the end, corrected for drops by the scoreboard
-  task automatic read_counters(ref logic [31:0] value[Counters], output bit ok);
+  task automatic read_counters(output counter_vec_t value, output bit ok);
     bit err;
     ok = 1;
-    @(negedge pclk);
     for (int c = 0; c < Counters; c++) begin
       read(CounterAddr[c], value[c], err);
       check(!err, $sformatf("read of %s refused", CounterName[c]));
       if (err) ok = 0;
     end
+  endtask
+
+  // a CONTROL write of snapshot or clear, or none, then every counter register
+  task automatic counters_access(logic [31:0] control, int record, string where,
+                                 output counter_vec_t value, output bit ok);
+    longint first;
+    longint last;
+    ok = 0;
+    value = '0;
+    if (record >= 0) apb_started = record + 1;
+    if (control != 0) begin
+      access (1, AddrControl, control, 4'hF, record);
+      first = window_first;
+      last  = window_last;
+      check(!abandoned && !read_err, $sformatf("%s: CONTROL write %0h refused", where, control));
+      if (abandoned || read_err) return;
+    end
+    if (control == ControlClear) begin
+      clear_performed(first, last);
+      cover_hit("counter_clear");
+      ok = 1;
+      return;
+    end
+    if (control == 0 && !snapshot_known) begin
+      fail($sformatf("%s: no snapshot known to compare the counter registers with", where));
+      return;
+    end
+    gap();
+    read_counters(value, ok);
+    if (!ok) return;
+    if (control == 0) begin
+      check(value == snapshot_last, $sformatf(
+            "%s: counter registers%s changed without a snapshot from%s", where,
+            counter_text(value), counter_text(snapshot_last)));
+      cover_hit("counter_hold");
+    end else begin
+      snapshot_check(value, first, last, control == (ControlSnapshot | ControlClear), where);
+    end
+  endtask
+
+  task automatic counter_record(int i);
+    counter_vec_t value;
+    bit ok;
+    counters_access(stim[i].data, i, $sformatf("stim line %0d", stim[i].line), value, ok);
   endtask
 
   // a write with partial strobes must be refused and change nothing

@@ -10,7 +10,8 @@ package tb_pkg;
     RecBeat,
     RecDrain,
     RecResetCore,
-    RecResetApb
+    RecResetApb,
+    RecCounters
   } rec_kind_e;
 
   typedef struct {
@@ -76,6 +77,8 @@ package tb_pkg;
   localparam logic [11:0] AddrCdf0 = 12'h400;
   localparam logic [11:0] AddrCdf1 = 12'h800;
   localparam logic [31:0] IdValue = 32'h4C50_0100;
+  localparam logic [31:0] ControlClear = 32'h2;
+  localparam logic [31:0] ControlSnapshot = 32'h4;
   localparam logic [31:0] R0SqReset = 32'd4727;
 
   localparam int Counters = 20;
@@ -101,10 +104,16 @@ package tb_pkg;
       "NE_DROPPED",
       "NE_SENT"
   };
+  localparam int CounterEventsIn = 0;
   localparam int CounterEventsOut = 1;
   localparam int CounterEventsDropped = 2;
+  localparam int CounterBadType = 5;
+  localparam int CounterChargedIn = 6;
+  localparam int CounterChargedDiscard = 7;
   localparam int CounterChargedDropped = 11;
   localparam int CounterChargedSent = 12;
+  localparam int CounterNeutralIn = 13;
+  localparam int CounterNeutralDiscard = 14;
   localparam int CounterNeutralDropped = 18;
   localparam int CounterNeutralSent = 19;
   localparam logic [11:0] CounterAddr[Counters] = '{
@@ -135,9 +144,17 @@ package tb_pkg;
   localparam int WindowCycles = 86;
   localparam int ClaimCycles = 191;
   localparam int FirstOutCycles = 213;
+  localparam int RetireCycles = 211;
   localparam int StatCycles = 190;
   localparam int ReadyBoundPclk = 16;
   localparam int ReadyBoundClk = 16;
+
+  typedef logic [Counters-1:0][31:0] counter_vec_t;
+
+  typedef struct {
+    longint at;
+    counter_vec_t delta;
+  } increment_t;
 
   // case contents
   stim_rec_t stim[$];
@@ -150,9 +167,13 @@ package tb_pkg;
   int weight_first[int];
   int weight_count[int];
   logic [31:0] counter_exp[string];
+  counter_vec_t retire_exp[int];
+  counter_vec_t accept_exp[longint];
   int prev_upstream[$];
   int prev_apb[$];
   int prev_drain[$];
+  int prev_event[$];
+  int prev_counters[$];
   int epochs;
 
   // progress of the record streams
@@ -165,9 +186,17 @@ package tb_pkg;
   int drain_ack;
   int epoch_now;
   realtime reset_release_time;
-  realtime clear_time;
   realtime clk_period_ns;
   realtime pclk_period_ns;
+
+  // counter increments since the last core reset, at their clk edges
+  longint clk_edge;
+  longint last_event_edge;
+  increment_t increments[$];
+  counter_vec_t baselines[$];
+  counter_vec_t snapshot_last;
+  bit snapshot_known;
+  bit snapshot_ordered;
 
   // results
   int checks_passed;
@@ -176,6 +205,25 @@ package tb_pkg;
 
   function automatic int key(int epoch, int seq);
     return epoch * 65536 + seq;
+  endfunction
+
+  function automatic longint beat_key(int epoch, int seq, int beat);
+    return longint'(key(epoch, seq)) * 65536 + beat;
+  endfunction
+
+  function automatic void split_words(string line, ref string words[$]);
+    string word;
+    words.delete();
+    word = "";
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == " " || line[i] == "\t" || line[i] == "\n" || line[i] == 8'd13) begin
+        if (word.len() > 0) words.push_back(word);
+        word = "";
+      end else begin
+        word = {word, string'(line[i])};
+      end
+    end
+    if (word.len() > 0) words.push_back(word);
   endfunction
 
   function automatic void pass();
@@ -252,6 +300,8 @@ package tb_pkg;
     int last_upstream;
     int last_apb;
     int last_drain;
+    int last_event;
+    int last_counters;
     int items;
     stim_rec_t rec;
 
@@ -305,6 +355,17 @@ package tb_pkg;
           rec.kind = RecDrain;
           items = 1;
         end
+        "K": begin
+          rec.kind = RecCounters;
+          items = $sscanf(line, "%s %s %d", token, which, rec.idle) - 2;
+          case (which)
+            "snap": rec.data = ControlSnapshot;
+            "clear": rec.data = ControlSnapshot | ControlClear;
+            "zero": rec.data = ControlClear;
+            "hold": rec.data = 0;
+            default: items = 0;
+          endcase
+        end
         "X": begin
           items = $sscanf(line, "%s %s %d", token, which, rec.cycles) - 2;
           if (which == "core") begin
@@ -331,14 +392,23 @@ package tb_pkg;
     last_upstream = -1;
     last_apb = -1;
     last_drain = -1;
+    last_event = -1;
+    last_counters = -1;
     foreach (stim[i]) begin
       prev_upstream.push_back(last_upstream);
       prev_apb.push_back(last_apb);
       prev_drain.push_back(last_drain);
+      prev_event.push_back(last_event);
+      prev_counters.push_back(last_counters);
       case (stim[i].kind)
-        RecEvent, RecBeat: last_upstream = i;
+        RecEvent: begin
+          last_upstream = i;
+          last_event = i;
+        end
+        RecBeat: last_upstream = i;
         RecWrite, RecRead: last_apb = i;
         RecDrain: last_drain = i;
+        RecCounters: last_counters = i;
         default: ;
       endcase
     end
@@ -369,6 +439,10 @@ package tb_pkg;
     weight_rec_t weight;
     string name;
     logic [31:0] value;
+    string words[$];
+    counter_vec_t counts;
+    int beat_number;
+    int accepted[3];
 
     foreach (stim[i]) if (stim[i].kind == RecEvent) seen_events[stim[i].epoch] = 1;
     for (int e = 0; e < epochs; e++) if (seen_events.exists(e)) epoch_with_events.push_back(e);
@@ -439,6 +513,29 @@ package tb_pkg;
           items = $sscanf(line, "%s %s %h", token, name, value) - 2;
           if (items == 1) counter_exp[name] = value;
         end
+        "C": begin
+          split_words(line, words);
+          items = words.size() == Counters + 2 ? 1 : 0;
+          if (items == 1) begin
+            for (int c = 0; c < Counters; c++) counts[c] = 32'(words[c+2].atoi());
+            retire_exp[key(out_epoch, words[1].atoi())] = counts;
+          end
+        end
+        "A": begin
+          items = $sscanf(
+              line, "%s %d %d %d %d %d", token, out.seq, beat_number, accepted[0], accepted[1],
+              accepted[2]
+          ) - 5;
+          if (items == 1) begin
+            counts = '0;
+            counts[CounterBadType] = 32'(accepted[0]);
+            counts[CounterChargedIn] = 32'(accepted[1]);
+            counts[CounterChargedDiscard] = 32'(accepted[1]);
+            counts[CounterNeutralIn] = 32'(accepted[2]);
+            counts[CounterNeutralDiscard] = 32'(accepted[2]);
+            accept_exp[beat_key(out_epoch, out.seq, beat_number)] = counts;
+          end
+        end
         "S": begin
           items = $sscanf(
               line,
@@ -502,6 +599,121 @@ package tb_pkg;
     if (ptype == 0 || ptype > 5) return 3;
     if (phi < -720 || phi > 719) return 3;
     return (ptype <= 3) ? 1 : 2;
+  endfunction
+
+  // counter timeline
+
+  function automatic counter_vec_t counter_add(counter_vec_t a, counter_vec_t b);
+    counter_vec_t sum;
+    for (int c = 0; c < Counters; c++) sum[c] = a[c] + b[c];
+    return sum;
+  endfunction
+
+  function automatic counter_vec_t counter_sub(counter_vec_t a, counter_vec_t b);
+    counter_vec_t difference;
+    for (int c = 0; c < Counters; c++) difference[c] = a[c] - b[c];
+    return difference;
+  endfunction
+
+  function automatic void counters_reset();
+    increments.delete();
+    baselines.delete();
+    baselines.push_back('0);
+    snapshot_last = '0;
+    snapshot_known = 1;
+    snapshot_ordered = 1;
+    last_event_edge = -RetireCycles - 1;
+  endfunction
+
+  function automatic void add_increment(longint at, counter_vec_t delta);
+    increments.push_back('{at, delta});
+  endfunction
+
+  // sum of the increments made before each edge from first to last + 1
+  function automatic void counts_before(longint first, longint last, ref counter_vec_t sums[$]);
+    counter_vec_t running;
+    running = '0;
+    sums.delete();
+    foreach (increments[i]) if (increments[i].at < first) running = counter_add(
+        running, increments[i].delta
+    );
+    for (longint at = first; at <= last + 1; at++) begin
+      sums.push_back(running);
+      foreach (increments[i]) if (increments[i].at == at) running = counter_add(
+          running, increments[i].delta
+      );
+    end
+  endfunction
+
+  function automatic void add_unique(ref counter_vec_t set[$], input counter_vec_t value);
+    foreach (set[i]) if (set[i] == value) return;
+    set.push_back(value);
+  endfunction
+
+  function automatic string counter_text(counter_vec_t value);
+    string text;
+    text = "";
+    for (int c = 0; c < Counters; c++) text = {text, $sformatf(" %0d", value[c])};
+    return text;
+  endfunction
+
+  // every class against its causes, modulo 2^32
+  function automatic bit counters_balance(counter_vec_t value);
+    logic [31:0] charged;
+    logic [31:0] neutral;
+    charged = 0;
+    neutral = 0;
+    for (int c = CounterChargedIn + 1; c <= CounterChargedSent; c++) charged += value[c];
+    for (int c = CounterNeutralIn + 1; c <= CounterNeutralSent; c++) neutral += value[c];
+    return value[CounterChargedIn] == charged && value[CounterNeutralIn] == neutral &&
+        value[CounterEventsIn] == value[CounterEventsOut] + value[CounterEventsDropped];
+  endfunction
+
+  // A snapshot performed at an edge from first to last must hold the increments
+  // made before that edge, less the increments cleared before it.
+  function automatic void snapshot_check(counter_vec_t value, longint first, longint last,
+                                         bit clear, string where);
+    counter_vec_t sums[$];
+    counter_vec_t matched[$];
+    counter_vec_t cleared[$];
+    counts_before(first, last, sums);
+    for (int e = 0; e + 1 < sums.size(); e++) begin
+      foreach (baselines[b]) begin
+        if (value != counter_sub(sums[e], baselines[b])) continue;
+        add_unique(matched, baselines[b]);
+        if (clear) add_unique(cleared, sums[e+1]);
+      end
+    end
+    check(matched.size() > 0, $sformatf(
+          "%s: snapshot%s is no count of edges %0d to %0d, which start at%s", where,
+          counter_text(value), first, last, counter_text(counter_sub(sums[0], baselines[0]))));
+    check(counters_balance(value), $sformatf("%s: snapshot%s does not balance", where,
+                                             counter_text(value)));
+    cover_hit("counter_balance");
+    if (snapshot_ordered)
+      for (int c = 0; c < Counters; c++)
+        check(value[c] - snapshot_last[c] < 32'h8000_0000, $sformatf(
+              "%s: counter %s falls from %0d to %0d", where, CounterName[c], snapshot_last[c],
+              value[c]));
+    if (matched.size() > 0) baselines = matched;
+    if (clear && cleared.size() > 0) baselines = cleared;
+    if (sums[0] != sums[sums.size()-1]) cover_hit("snapshot_increment_in_window");
+    if (last_event_edge + RetireCycles >= first) cover_hit("snapshot_in_traffic");
+    if (clear) cover_hit("snapshot_clear");
+    cover_hit("snapshot");
+    snapshot_last = value;
+    snapshot_known = 1;
+    snapshot_ordered = !clear;
+  endfunction
+
+  // a clear without a snapshot leaves the counters at one of the window's edges
+  function automatic void clear_performed(longint first, longint last);
+    counter_vec_t sums[$];
+    counts_before(first, last, sums);
+    baselines.delete();
+    for (int e = 1; e < sums.size(); e++) add_unique(baselines, sums[e]);
+    snapshot_ordered = 0;
+    if (last_event_edge + RetireCycles >= first) cover_hit("clear_in_traffic");
   endfunction
 
 endpackage

@@ -30,7 +30,6 @@ module tb_scoreboard
 
   typedef struct {
     int epoch;
-    realtime at;
     int charged;
     int neutral;
   } drop_t;
@@ -54,6 +53,7 @@ module tb_scoreboard
   int neutral_first[int];
   int neutral_count[int];
   int beat_index;
+  int beat_in_event;
   longint offer_edge;
   bit last_s_tvalid;
   bit last_s_handshake;
@@ -147,6 +147,7 @@ module tb_scoreboard
     last_s_handshake = 0;
     last_m_tvalid = 0;
     last_m_tready = 0;
+    counters_reset();
   endfunction
 
   // next stim beat and whether it opens an event
@@ -204,6 +205,12 @@ module tb_scoreboard
       beat_index = index + 1;
     end
 
+    // discards and bad types count at the edge of their beat
+    beat_in_event = in_state == InWaitFirst ? 0 : beat_in_event + 1;
+    seq = in_state == InWaitFirst ? event_count : event_count - 1;
+    if (accept_exp.exists(beat_key(epoch_now, seq, beat_in_event)))
+      add_increment(edge_count, accept_exp[beat_key(epoch_now, seq, beat_in_event)]);
+
     case (in_state)
       InWaitFirst: begin
         seq = event_count;
@@ -211,6 +218,7 @@ module tb_scoreboard
         pending++;
         events_seen++;
         event_t0[seq] = edge_count;
+        last_event_edge = edge_count;
         neutral_first[seq] = neutral_words.size();
         neutral_count[seq] = 0;
         charged_slots = 0;
@@ -261,11 +269,26 @@ module tb_scoreboard
       return;
     end
     if (stat_count.exists(k)) cover_hit($sformatf("regions_%0d", stat_count[k]));
+    if (retire_exp.exists(k)) begin
+      counter_vec_t counts;
+      counts = retire_exp[k];
+      if (occupied >= 2) begin
+        counts[CounterEventsDropped] += counts[CounterEventsOut];
+        counts[CounterChargedDropped] += counts[CounterChargedSent];
+        counts[CounterNeutralDropped] += counts[CounterNeutralSent];
+        counts[CounterEventsOut] = 0;
+        counts[CounterChargedSent] = 0;
+        counts[CounterNeutralSent] = 0;
+      end
+      add_increment(event_t0[seq] + RetireCycles, counts);
+    end else begin
+      fail($sformatf("no counter record for event %0d of epoch %0d", seq, epoch_now));
+    end
     if (occupied >= 2) begin
       dropped[seq] = 1;
       pending--;
       events_dropped++;
-      drops.push_back('{epoch_now, $realtime, out_exp[k].charged, out_exp[k].neutral});
+      drops.push_back('{epoch_now, out_exp[k].charged, out_exp[k].neutral});
       cover_hit("drop");
       if (!always_ready) cover_hit("drop_under_stall");
       check(!always_ready, $sformatf("event %0d dropped with the consumer always ready", seq));
@@ -471,6 +494,7 @@ module tb_scoreboard
 
   always @(posedge clk) begin
     edge_count <= edge_count + 1;
+    clk_edge = edge_count;
     if (!rst_n) begin
       if (!in_reset && started) begin
         epoch_now++;

@@ -188,59 +188,53 @@ module tb_top
     end
   endtask
 
-  // counters against the model, corrected for the drops seen since the last clear
+  // a last snapshot against the model's totals, corrected for the drops seen and the clears
   task automatic check_counters();
-    logic [31:0] value[Counters];
-    logic [31:0] expected[Counters];
+    counter_vec_t value;
+    counter_vec_t totals;
+    counter_vec_t counted[$];
+    counter_vec_t expected;
     longint drop_events;
     longint drop_charged;
     longint drop_neutral;
     bit ok;
-    bit balanced;
     drop_events  = 0;
     drop_charged = 0;
     drop_neutral = 0;
     foreach (u_scoreboard.drops[i]) begin
-      if (u_scoreboard.drops[i].epoch != epoch_now || u_scoreboard.drops[i].at < clear_time)
-        continue;
+      if (u_scoreboard.drops[i].epoch != epoch_now) continue;
       drop_events++;
       drop_charged += u_scoreboard.drops[i].charged;
       drop_neutral += u_scoreboard.drops[i].neutral;
     end
-    u_apb.read_counters(value, ok);
     for (int c = 0; c < Counters; c++) begin
       if (!counter_exp.exists(CounterName[c])) begin
         fail($sformatf("no expected value for counter %s", CounterName[c]));
-        expected[c] = 'x;
-        continue;
+        totals[c] = 'x;
+      end else begin
+        totals[c] = counter_exp[CounterName[c]];
       end
-      expected[c] = counter_exp[CounterName[c]];
-      case (c)
-        CounterEventsOut: expected[c] -= 32'(drop_events);
-        CounterEventsDropped: expected[c] += 32'(drop_events);
-        CounterChargedSent: expected[c] -= 32'(drop_charged);
-        CounterChargedDropped: expected[c] += 32'(drop_charged);
-        CounterNeutralSent: expected[c] -= 32'(drop_neutral);
-        CounterNeutralDropped: expected[c] += 32'(drop_neutral);
-        default: ;
-      endcase
+    end
+    totals[CounterEventsOut] -= 32'(drop_events);
+    totals[CounterEventsDropped] += 32'(drop_events);
+    totals[CounterChargedSent] -= 32'(drop_charged);
+    totals[CounterChargedDropped] += 32'(drop_charged);
+    totals[CounterNeutralSent] -= 32'(drop_neutral);
+    totals[CounterNeutralDropped] += 32'(drop_neutral);
+
+    @(negedge pclk);
+    u_apb.counters_access(ControlSnapshot, -1, "end of test", value, ok);
+    if (!ok) return;
+    counts_before(clk_edge, clk_edge, counted);
+    check(counted[0] === totals, $sformatf(
+          "counter and beat records of the case add up to%s, its totals are%s",
+          counter_text(counted[0]), counter_text(totals)));
+
+    expected = counter_sub(totals, baselines[0]);
+    foreach (baselines[b]) if (value == counter_sub(totals, baselines[b])) expected = value;
+    for (int c = 0; c < Counters; c++)
       check(value[c] === expected[c], $sformatf(
             "counter %s reads %08h, expected %08h", CounterName[c], value[c], expected[c]));
-    end
-
-    // the balance of each class holds when the expected counts balance
-    balanced = expected[6] == expected[7] + expected[8] + expected[9] + expected[10] +
-        expected[11] + expected[12] && expected[13] == expected[14] + expected[15] +
-        expected[16] + expected[17] + expected[18] + expected[19];
-    if (balanced) begin
-      check(value[6] == value[7] + value[8] + value[9] + value[10] + value[11] + value[12],
-            "charged counters do not balance");
-      check(value[13] == value[14] + value[15] + value[16] + value[17] + value[18] + value[19],
-            "neutral counters do not balance");
-      cover_hit("counter_balance");
-    end else begin
-      $display("tb_top: expected counters do not balance, balance not checked");
-    end
   endtask
 
   task automatic summary();
@@ -275,7 +269,6 @@ module tb_top
     apb_started = 0;
     drain_request = 0;
     drain_ack = 0;
-    clear_time = 0;
     checks_passed = 0;
     checks_failed = 0;
     timeout_cycles = 2_000_000;
@@ -323,7 +316,13 @@ module tb_top
         "regions_3",
         "regions_4",
         "drain",
-        "counter_balance"
+        "counter_balance",
+        "counter_hold",
+        "snapshot",
+        "snapshot_in_traffic",
+        "snapshot_increment_in_window",
+        "snapshot_clear",
+        "clear_in_traffic"
     };
     foreach (names[i]) cover_declare(names[i]);
 

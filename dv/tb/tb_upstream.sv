@@ -44,9 +44,9 @@ module tb_upstream
     for (int i = 0; i < stim.size(); i++) begin
       case (stim[i].kind)
         RecEvent: begin
-          if (apb_done <= prev_apb[i]) begin
+          if (apb_done <= prev_apb[i] || apb_started <= prev_counters[i]) begin
             tvalid = 1'b0;
-            wait (apb_done > prev_apb[i]);
+            wait (apb_done > prev_apb[i] && apb_started > prev_counters[i]);
             step();
           end
           pause(stim[i].idle);
