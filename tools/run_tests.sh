@@ -59,8 +59,23 @@ if [[ $scope == all || $scope == top ]]; then
         problems=$((problems + 1))
         continue
       fi
-      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$name" top tb_top lpw_top "$seed" \
-        "-f rtl/lpw_sim.f -f dv/tb/tb.f" "+case=dv/tests/cases/$case_name +seed=$seed ${rest:-}" >>"$plan"
+      # lanes=N asks for a build of N lanes, the other words are plusargs
+      key=top
+      lists="-f rtl/lpw_sim.f -f dv/tb/tb.f"
+      plusargs="+case=dv/tests/cases/$case_name +seed=$seed"
+      for word in ${rest:-}; do
+        if [[ $word =~ ^lanes=([0-9]+)$ ]]; then
+          key=top.lanes${BASH_REMATCH[1]}
+          lists="$lists +define+TB_LANES=${BASH_REMATCH[1]}"
+        elif [[ $word == lanes=* ]]; then
+          echo "dv/tb/tests.txt: test '$name' has '$word'"
+          problems=$((problems + 1))
+          continue 2
+        else
+          plusargs="$plusargs $word"
+        fi
+      done
+      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$name" "$key" tb_top lpw_top "$seed" "$lists" "$plusargs" >>"$plan"
       found=$((found + 1))
     done <dv/tb/tests.txt
     if ((found == 0)); then
