@@ -262,6 +262,11 @@ Tests
      - random 60 %
      - The same with backpressure and no drops, with ``pclk`` equal to
        ``clk``.
+   * - lanes16, lanes16_stall
+     - lanes16
+     - random 80 %, 400 of 600 cycles stalled
+     - The 16-lane build: truncation at 16 a class, overlong events and
+       drops.
 
 Cover points
 ------------
@@ -337,11 +342,20 @@ A single test can be run by hand from the repository root, for example:
 
 The plusargs are ``+case=DIR``, ``+seed=N``, ``+ready=MODE``,
 ``+pclk_ps=N`` and ``+timeout=CYCLES``. The define ``TB_LANES`` sets
-``LANES``, and ``TB_NO_PROBES`` leaves out the statistics check at the unit
-output for a netlist. The simulator commands of the project are listed in
-``tools/``.
+``LANES``. ``TB_NO_PROBES`` leaves out the statistics check at the unit
+output, the only reference into the design. ``TB_NETLIST`` also leaves out
+the ``LANES`` override of ``lpw_top``, so that the testbench runs on a
+synthesized netlist. ``dv/tb/tb.f`` lists the testbench and the checkers
+that are bound into the RTL, and ``dv/tb/bench.f`` the testbench alone, for
+a netlist. The simulator commands of the project are listed in ``tools/``.
+
+Every line of ``dv/tb/tests.txt`` names a test, its case and its seed,
+followed by plusargs. A word ``lanes=N`` among them runs the test on a build
+of ``N`` lanes (``TB_LANES``), which is built once for all the tests that
+name it.
 
 Limits
 ------
 
-The cases are written for 64 lanes, so the test list runs only that build.
+The cases other than ``lanes16`` are written for 64 lanes and run only on
+that build. No test reaches the wrap of a counter at 2^32.

@@ -1,7 +1,2 @@
-dv/tb/tb_pkg.sv
-dv/tb/tb_upstream.sv
-dv/tb/tb_consumer.sv
-dv/tb/tb_apb_host.sv
-dv/tb/tb_scoreboard.sv
-dv/tb/tb_top.sv
+-f dv/tb/bench.f
 -f formal/checks.f

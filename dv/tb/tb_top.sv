@@ -4,13 +4,19 @@
 `define TB_LANES 64
 `endif
 
+// a netlist has neither the parameter nor the internal signals
+`ifdef TB_NETLIST
+`define TB_NO_PROBES
+`endif
+
 module tb_top
-  import lpw_pkg::*;
   import tb_pkg::*;
 #(
     parameter int unsigned LANES = `TB_LANES
 );
 
+  localparam int BeatWidth = 128;
+  localparam int TuserWidth = 18;
   localparam realtime ClkHigh = 0.869;
   localparam realtime ClkLow = 0.870;
   localparam int PowerOnCycles = 20;
@@ -75,9 +81,13 @@ module tb_top
     end
   end
 
-  lpw_top #(
+  lpw_top
+`ifndef TB_NETLIST
+  #(
       .LANES(LANES)
-  ) dut (
+  )
+`endif
+  dut (
       .clk(clk),
       .rst_n(rst_n),
       .pclk(pclk),
@@ -381,7 +391,7 @@ module tb_top
       k = key(epoch_now, int'(dut.stats_ctx.seq));
       if (stat_first.exists(k)) begin
         for (int s = stat_first[k]; s < stat_first[k] + stat_count[k]; s++) begin
-          region_stats_t seen;
+          lpw_pkg::region_stats_t seen;
           seen = dut.stats[stat_exp[s].region];
           check(
               int'(seen.total) == stat_exp[s].total && int'(seen.fallback) == stat_exp[s].fallback
