@@ -256,7 +256,9 @@ the passed charged candidates eight slots a cycle from its charged copy and
 then the kept neutrals, at positions from a running count. The buffer is banked
 eight ways by position in flops, each bank with its own write and read port,
 so eight writes for one event and a two-word read for another never collide.
-Reading starts once the event's last write is done.
+Each bank is an ``lpw_egress_bank``, which stores words of a type given as a
+parameter without reading them. Reading starts once the event's last write is
+done.
 
 Control
 ~~~~~~~

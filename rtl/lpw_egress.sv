@@ -91,7 +91,7 @@ module lpw_egress
   logic [Banks-1:0] bank_write;
   logic [Banks-1:0][BankIndexWidth-1:0] bank_rank;
   logic [Banks-1:0][SlotRowWidth-1:0] bank_row;
-  cand_t [Banks-1:0][BankRows-1:0] bank;
+  cand_t [Banks-1:0] bank_word;
 
   // read
   logic [BeatIndexWidth-1:0] read_beat;
@@ -266,13 +266,17 @@ module lpw_egress
   end
 
   for (genvar k = 0; k < Banks; k++) begin : g_bank
-    for (genvar row = 0; row < BankRows; row++) begin : g_row
-      always_ff @(posedge clk) begin
-        if (bank_write[k] && {write_slot, bank_row[k]} == ($clog2(BankRows))'(row)) begin
-          bank[k][row] <= write_word[bank_rank[k]];
-        end
-      end
-    end
+    lpw_egress_bank #(
+        .word_t(cand_t),
+        .ROWS  (BankRows)
+    ) u_bank (
+        .clk(clk),
+        .write(bank_write[k]),
+        .write_row({write_slot, bank_row[k]}),
+        .write_word(write_word[bank_rank[k]]),
+        .read_row(read_row),
+        .read_word(bank_word[k])
+    );
   end
 
   // read, two words a beat from a bank pair
@@ -285,8 +289,8 @@ module lpw_egress
   assign read_row = {read_pointer, read_beat[PairIndexWidth+:SlotRowWidth]};
 
   always_comb begin
-    read_low  = bank[WordsPerBeat*read_pair][read_row];
-    read_high = bank[WordsPerBeat*read_pair+1][read_row];
+    read_low  = bank_word[WordsPerBeat*read_pair];
+    read_high = bank_word[WordsPerBeat*read_pair+1];
     if ({read_beat, 1'b0} >= slot_words[read_pointer]) begin
       read_low = '0;
     end
