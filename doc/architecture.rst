@@ -277,6 +277,13 @@ sent. The control unit adds the whole record at one edge. Only a discarded
 beat counts outside it, and its candidates go to ``IN`` and ``DISCARD`` at the
 same edge.
 
+The bridge (``lpw_apb_bridge``) joins the APB half and the core half and
+carries one request struct (write, address, data, strobes) and one response
+struct (read data, error). Both halves and the register file take the two
+types as parameters, which ``lpw_control`` binds, so another block can use the
+bridge with its own register file. The APB half gives read data only on a
+read that was not refused.
+
 Memories and wrappers
 ---------------------
 

@@ -42,21 +42,9 @@ module lpw_apb_formal
 
   // bridge
   logic rst_n;
-  logic req_phase;
-  logic resync_req;
-  logic req_write;
-  logic [AddrWidth-1:0] req_addr;
-  logic [DataWidth-1:0] req_wdata;
-  logic [StrbWidth-1:0] req_strb;
-  logic ack_phase;
-  logic resync_ack;
-  logic [DataWidth-1:0] rsp_rdata;
-  logic rsp_error;
   logic reg_valid;
-  logic reg_write;
-  logic [AddrWidth-1:0] reg_addr;
-  logic [DataWidth-1:0] reg_wdata;
-  logic [StrbWidth-1:0] reg_strb;
+  reg_req_t reg_req;
+  reg_rsp_t reg_rsp;
 
   lpw_formal_step u_started (
       .d(1'b1),
@@ -121,10 +109,22 @@ module lpw_apb_formal
       .rst_n(rst_n)
   );
 
-  lpw_apb_port u_apb_port (
+  // the register file is free read data and a free error flag
+  assign reg_rsp.rdata = reg_rdata;
+  assign reg_rsp.error = reg_error;
+
+  lpw_apb_bridge #(
+      .ADDR_WIDTH(AddrWidth),
+      .DATA_WIDTH(DataWidth),
+      .STRB_WIDTH(StrbWidth),
+      .req_t(reg_req_t),
+      .rsp_t(reg_rsp_t)
+  ) u_bridge (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_n_async(rst_n_async),
       .pclk(pclk),
       .presetn_async(presetn_async),
-      .rst_n_async(rst_n_async),
       .psel(psel),
       .penable(penable),
       .pwrite(pwrite),
@@ -134,39 +134,9 @@ module lpw_apb_formal
       .prdata(prdata),
       .pready(pready),
       .pslverr(pslverr),
-      .req_phase(req_phase),
-      .resync_req(resync_req),
-      .req_write(req_write),
-      .req_addr(req_addr),
-      .req_wdata(req_wdata),
-      .req_strb(req_strb),
-      .ack_phase(ack_phase),
-      .resync_ack(resync_ack),
-      .rsp_rdata(rsp_rdata),
-      .rsp_error(rsp_error)
-  );
-
-  lpw_apb_core u_apb_core (
-      .clk(clk),
-      .rst_n(rst_n),
-      .presetn_async(presetn_async),
-      .req_phase(req_phase),
-      .resync_req(resync_req),
-      .req_write(req_write),
-      .req_addr(req_addr),
-      .req_wdata(req_wdata),
-      .req_strb(req_strb),
-      .ack_phase(ack_phase),
-      .resync_ack(resync_ack),
-      .rsp_rdata(rsp_rdata),
-      .rsp_error(rsp_error),
       .reg_valid(reg_valid),
-      .reg_write(reg_write),
-      .reg_addr(reg_addr),
-      .reg_wdata(reg_wdata),
-      .reg_strb(reg_strb),
-      .reg_rdata(reg_rdata),
-      .reg_error(reg_error)
+      .reg_req(reg_req),
+      .reg_rsp(reg_rsp)
   );
 
   lpw_apb_props #(
@@ -186,19 +156,15 @@ module lpw_apb_formal
       .prdata(prdata),
       .pready(pready),
       .pslverr(pslverr),
-      .issue(u_apb_port.issue),
+      .issue(u_bridge.u_apb_port.issue),
       // the Yosys front end cannot name the port's enum here, 2 is PortIdle
-      .port_idle(u_apb_port.state == 2'd2),
-      .core_live(u_apb_port.core_live),
-      .req_phase(req_phase),
-      .ack_seen(u_apb_port.ack_seen),
+      .port_idle(u_bridge.u_apb_port.state == 2'd2),
+      .core_live(u_bridge.u_apb_port.core_live),
+      .req_phase(u_bridge.req_phase),
+      .ack_seen(u_bridge.u_apb_port.ack_seen),
       .reg_valid(reg_valid),
-      .reg_write(reg_write),
-      .reg_addr(reg_addr),
-      .reg_wdata(reg_wdata),
-      .reg_strb(reg_strb),
-      .reg_rdata(reg_rdata),
-      .reg_error(reg_error)
+      .reg_req(reg_req),
+      .reg_rsp(reg_rsp)
   );
 
 endmodule

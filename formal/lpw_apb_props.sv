@@ -25,22 +25,15 @@ module lpw_apb_props
     input logic req_phase,
     input logic ack_seen,
 
-    input logic                 reg_valid,
-    input logic                 reg_write,
-    input logic [AddrWidth-1:0] reg_addr,
-    input logic [DataWidth-1:0] reg_wdata,
-    input logic [StrbWidth-1:0] reg_strb,
-    input logic [DataWidth-1:0] reg_rdata,
-    input logic                 reg_error
+    input logic     reg_valid,
+    input reg_req_t reg_req,
+    input reg_rsp_t reg_rsp
 );
 
   localparam int unsigned CountWidth = 6;
 
   // issued request, kept across every reset so that a late perform is still matched
-  logic issued_write = 1'b0;
-  logic [AddrWidth-1:0] issued_addr = '0;
-  logic [DataWidth-1:0] issued_wdata = '0;
-  logic [StrbWidth-1:0] issued_strb = '0;
+  reg_req_t issued = '0;
   logic issued_mark = 1'b0;
   logic answered = 1'b0;
   logic access_issued = 1'b0;
@@ -66,10 +59,10 @@ module lpw_apb_props
   always_ff @(posedge pclk) begin
     if (issue) begin
       issued_mark <= perform_mark;
-      issued_write <= pwrite;
-      issued_addr <= paddr;
-      issued_wdata <= pwdata;
-      issued_strb <= pstrb;
+      issued.write <= pwrite;
+      issued.addr <= paddr;
+      issued.wdata <= pwdata;
+      issued.strb <= pstrb;
       answered <= 1'b0;
       access_issued <= 1'b1;
     end else if (pready) begin
@@ -97,8 +90,8 @@ module lpw_apb_props
   always_ff @(posedge clk) begin
     if (reg_valid) begin
       perform_mark <= !perform_mark;
-      perform_rdata <= reg_write ? '0 : reg_rdata;
-      perform_error <= reg_error;
+      perform_rdata <= reg_req.write ? '0 : reg_rsp.rdata;
+      perform_error <= reg_rsp.error;
     end
   end
 
@@ -137,9 +130,7 @@ module lpw_apb_props
   assign recovered = (pclk_since_reset >= CountWidth'(RECOVERY_CYCLES)) &&
       (clk_since_reset >= CountWidth'(RECOVERY_CYCLES));
   assign performed = perform_mark != issued_mark;
-  assign performed_now = reg_valid && !performed && !answered &&
-      (reg_write == issued_write) && (reg_addr == issued_addr) && (reg_wdata == issued_wdata) &&
-      (reg_strb == issued_strb);
+  assign performed_now = reg_valid && !performed && !answered && (reg_req == issued);
 
 `ifdef FORMAL
   always @(posedge clk) begin

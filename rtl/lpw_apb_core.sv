@@ -1,28 +1,21 @@
-module lpw_apb_core
-  import lpw_control_pkg::*;
-(
+module lpw_apb_core #(
+    parameter type req_t = logic,
+    parameter type rsp_t = logic
+) (
     input logic clk,
     input logic rst_n,
     input logic presetn_async,
 
-    input  logic                 req_phase,
-    input  logic                 resync_req,
-    input  logic                 req_write,
-    input  logic [AddrWidth-1:0] req_addr,
-    input  logic [DataWidth-1:0] req_wdata,
-    input  logic [StrbWidth-1:0] req_strb,
-    output logic                 ack_phase,
-    output logic                 resync_ack,
-    output logic [DataWidth-1:0] rsp_rdata,
-    output logic                 rsp_error,
+    input  logic req_phase,
+    input  logic resync_req,
+    input  req_t req,
+    output logic ack_phase,
+    output logic resync_ack,
+    output rsp_t rsp,
 
-    output logic                 reg_valid,
-    output logic                 reg_write,
-    output logic [AddrWidth-1:0] reg_addr,
-    output logic [DataWidth-1:0] reg_wdata,
-    output logic [StrbWidth-1:0] reg_strb,
-    input  logic [DataWidth-1:0] reg_rdata,
-    input  logic                 reg_error
+    output logic reg_valid,
+    output req_t reg_req,
+    input  rsp_t reg_rsp
 );
 
   typedef enum logic [1:0] {
@@ -50,7 +43,6 @@ module lpw_apb_core
   );
 
   lpw_sync #(
-      .WIDTH(1),
       .STAGES(2),
       .RESET_VALUE(1'b0)
   ) u_apb_live_sync (
@@ -63,7 +55,6 @@ module lpw_apb_core
   // three stages, so the phase change that an APB reset causes always arrives
   // after the core has frozen on that reset
   lpw_sync #(
-      .WIDTH(1),
       .STAGES(3),
       .RESET_VALUE(1'b0)
   ) u_req_sync (
@@ -74,7 +65,6 @@ module lpw_apb_core
   );
 
   lpw_sync #(
-      .WIDTH(1),
       .STAGES(2),
       .RESET_VALUE(1'b0)
   ) u_resync_sync (
@@ -146,18 +136,14 @@ module lpw_apb_core
   // payload, stable on the APB side from before the request phase changed
   always_ff @(posedge clk) begin
     if (take) begin
-      reg_write <= req_write;
-      reg_addr  <= req_addr;
-      reg_wdata <= req_wdata;
-      reg_strb  <= req_strb;
+      reg_req <= req;
     end
   end
 
   // response, held until the next access so it crosses with the phase
   always_ff @(posedge clk) begin
     if (reg_valid) begin
-      rsp_error <= reg_error;
-      rsp_rdata <= (reg_error || reg_write) ? '0 : reg_rdata;
+      rsp <= reg_rsp;
     end
   end
 
@@ -178,7 +164,7 @@ module lpw_apb_core
   ) || $past(
       adopt
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) reg_valid |-> !$isunknown(reg_addr));
+  assert property (@(posedge clk) disable iff (!rst_n) reg_valid |-> !$isunknown(reg_req));
 `endif
 
 endmodule

@@ -1,30 +1,30 @@
-module lpw_apb_port
-  import lpw_control_pkg::*;
-(
+module lpw_apb_port #(
+    parameter int unsigned ADDR_WIDTH = 12,
+    parameter int unsigned DATA_WIDTH = 32,
+    parameter int unsigned STRB_WIDTH = DATA_WIDTH / 8,
+    parameter type req_t = logic,
+    parameter type rsp_t = logic
+) (
     input logic pclk,
     input logic presetn_async,
     input logic rst_n_async,
 
-    input  logic                 psel,
-    input  logic                 penable,
-    input  logic                 pwrite,
-    input  logic [AddrWidth-1:0] paddr,
-    input  logic [DataWidth-1:0] pwdata,
-    input  logic [StrbWidth-1:0] pstrb,
-    output logic [DataWidth-1:0] prdata,
-    output logic                 pready,
-    output logic                 pslverr,
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [ADDR_WIDTH-1:0] paddr,
+    input  logic [DATA_WIDTH-1:0] pwdata,
+    input  logic [STRB_WIDTH-1:0] pstrb,
+    output logic [DATA_WIDTH-1:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
 
-    output logic                 req_phase,
-    output logic                 resync_req,
-    output logic                 req_write,
-    output logic [AddrWidth-1:0] req_addr,
-    output logic [DataWidth-1:0] req_wdata,
-    output logic [StrbWidth-1:0] req_strb,
-    input  logic                 ack_phase,
-    input  logic                 resync_ack,
-    input  logic [DataWidth-1:0] rsp_rdata,
-    input  logic                 rsp_error
+    output logic req_phase,
+    output logic resync_req,
+    output req_t req,
+    input  logic ack_phase,
+    input  logic resync_ack,
+    input  rsp_t rsp
 );
 
   typedef enum logic [1:0] {
@@ -64,7 +64,6 @@ module lpw_apb_port
   // the core reset state asserts asynchronously, so two more flops give every
   // pclk decision one clean value
   lpw_sync #(
-      .WIDTH(1),
       .STAGES(2),
       .RESET_VALUE(1'b0)
   ) u_core_live_sync (
@@ -77,7 +76,6 @@ module lpw_apb_port
   // three stages, so a core reset is always seen no later than the
   // acknowledge change that the reset causes
   lpw_sync #(
-      .WIDTH(1),
       .STAGES(3),
       .RESET_VALUE(1'b0)
   ) u_ack_sync (
@@ -88,7 +86,6 @@ module lpw_apb_port
   );
 
   lpw_sync #(
-      .WIDTH(1),
       .STAGES(2),
       .RESET_VALUE(1'b0)
   ) u_resync_ack_sync (
@@ -157,14 +154,14 @@ module lpw_apb_port
   // while a request is crossing
   always_ff @(posedge pclk) begin
     if (issue) begin
-      req_write <= pwrite;
-      req_addr  <= paddr;
-      req_wdata <= pwdata;
-      req_strb  <= pstrb;
+      req.write <= pwrite;
+      req.addr  <= paddr;
+      req.wdata <= pwdata;
+      req.strb  <= pstrb;
     end
   end
 
-  // response
+  // response, with read data only on a read that was not refused
   always_ff @(posedge pclk or negedge preset_n) begin
     if (!preset_n) begin
       pready  <= 1'b0;
@@ -176,8 +173,8 @@ module lpw_apb_port
       prdata  <= '0;
     end else if (answer_core) begin
       pready  <= 1'b1;
-      pslverr <= rsp_error;
-      prdata  <= rsp_error ? '0 : rsp_rdata;
+      pslverr <= rsp.error;
+      prdata  <= (rsp.error || req.write) ? '0 : rsp.rdata;
     end else if (answer_refuse) begin
       pready  <= 1'b1;
       pslverr <= 1'b1;
@@ -218,9 +215,7 @@ module lpw_apb_port
   assert property (@(posedge pclk) disable iff (!preset_n) (state == PortWait) && $past(
       state == PortWait
   ) |-> $stable(
-      req_addr
-  ) && $stable(
-      req_wdata
+      req
   ));
 `endif
 

@@ -34,26 +34,10 @@ module lpw_control
     output logic [CdfBanks-1:0][CdfEntries-1:0][WeightWidth-1:0] cdf_table
 );
 
-  // bridge crossing
-  logic req_phase;
-  logic resync_req;
-  logic req_write;
-  logic [AddrWidth-1:0] req_addr;
-  logic [DataWidth-1:0] req_wdata;
-  logic [StrbWidth-1:0] req_strb;
-  logic ack_phase;
-  logic resync_ack;
-  logic [DataWidth-1:0] rsp_rdata;
-  logic rsp_error;
-
   // register access
   logic reg_valid;
-  logic reg_write;
-  logic [AddrWidth-1:0] reg_addr;
-  logic [DataWidth-1:0] reg_wdata;
-  logic [StrbWidth-1:0] reg_strb;
-  logic [DataWidth-1:0] reg_rdata;
-  logic reg_error;
+  reg_req_t reg_req;
+  reg_rsp_t reg_rsp;
 
   // tables and counters
   logic cdf_write;
@@ -69,10 +53,18 @@ module lpw_control
   logic unused_pprot;
   assign unused_pprot = ^pprot;
 
-  lpw_apb_port u_apb_port (
+  lpw_apb_bridge #(
+      .ADDR_WIDTH(AddrWidth),
+      .DATA_WIDTH(DataWidth),
+      .STRB_WIDTH(StrbWidth),
+      .req_t(reg_req_t),
+      .rsp_t(reg_rsp_t)
+  ) u_bridge (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_n_async(rst_n_async),
       .pclk(pclk),
       .presetn_async(presetn_async),
-      .rst_n_async(rst_n_async),
       .psel(psel),
       .penable(penable),
       .pwrite(pwrite),
@@ -82,51 +74,20 @@ module lpw_control
       .prdata(prdata),
       .pready(pready),
       .pslverr(pslverr),
-      .req_phase(req_phase),
-      .resync_req(resync_req),
-      .req_write(req_write),
-      .req_addr(req_addr),
-      .req_wdata(req_wdata),
-      .req_strb(req_strb),
-      .ack_phase(ack_phase),
-      .resync_ack(resync_ack),
-      .rsp_rdata(rsp_rdata),
-      .rsp_error(rsp_error)
-  );
-
-  lpw_apb_core u_apb_core (
-      .clk(clk),
-      .rst_n(rst_n),
-      .presetn_async(presetn_async),
-      .req_phase(req_phase),
-      .resync_req(resync_req),
-      .req_write(req_write),
-      .req_addr(req_addr),
-      .req_wdata(req_wdata),
-      .req_strb(req_strb),
-      .ack_phase(ack_phase),
-      .resync_ack(resync_ack),
-      .rsp_rdata(rsp_rdata),
-      .rsp_error(rsp_error),
       .reg_valid(reg_valid),
-      .reg_write(reg_write),
-      .reg_addr(reg_addr),
-      .reg_wdata(reg_wdata),
-      .reg_strb(reg_strb),
-      .reg_rdata(reg_rdata),
-      .reg_error(reg_error)
+      .reg_req(reg_req),
+      .reg_rsp(reg_rsp)
   );
 
-  lpw_regfile u_regfile (
+  lpw_regfile #(
+      .req_t(reg_req_t),
+      .rsp_t(reg_rsp_t)
+  ) u_regfile (
       .clk(clk),
       .rst_n(rst_n),
       .reg_valid(reg_valid),
-      .reg_write(reg_write),
-      .reg_addr(reg_addr),
-      .reg_wdata(reg_wdata),
-      .reg_strb(reg_strb),
-      .reg_rdata(reg_rdata),
-      .reg_error(reg_error),
+      .reg_req(reg_req),
+      .reg_rsp(reg_rsp),
       .event_start(event_start),
       .event_seq(event_seq),
       .stats_valid(stats_valid),

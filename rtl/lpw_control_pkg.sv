@@ -8,6 +8,19 @@ package lpw_control_pkg;
 
   localparam logic [DataWidth-1:0] IdValue = 32'h4C50_0100;
 
+  // register access across the bridge
+  typedef struct packed {
+    logic write;
+    logic [AddrWidth-1:0] addr;
+    logic [DataWidth-1:0] wdata;
+    logic [StrbWidth-1:0] strb;
+  } reg_req_t;
+
+  typedef struct packed {
+    logic [DataWidth-1:0] rdata;
+    logic error;
+  } reg_rsp_t;
+
   // register addresses
   localparam logic [AddrWidth-1:0] AddrId = 12'h000;
   localparam logic [AddrWidth-1:0] AddrControl = 12'h004;

@@ -1,17 +1,16 @@
 module lpw_regfile
   import lpw_pkg::*;
   import lpw_control_pkg::*;
-(
+#(
+    parameter type req_t = reg_req_t,
+    parameter type rsp_t = reg_rsp_t
+) (
     input logic clk,
     input logic rst_n,
 
-    input  logic                 reg_valid,
-    input  logic                 reg_write,
-    input  logic [AddrWidth-1:0] reg_addr,
-    input  logic [DataWidth-1:0] reg_wdata,
-    input  logic [StrbWidth-1:0] reg_strb,
-    output logic [DataWidth-1:0] reg_rdata,
-    output logic                 reg_error,
+    input  logic reg_valid,
+    input  req_t reg_req,
+    output rsp_t reg_rsp,
 
     input logic                event_start,
     input logic [SeqWidth-1:0] event_seq,
@@ -33,6 +32,11 @@ module lpw_regfile
     input  logic [CounterSlots-1:0][CountValueWidth-1:0] counter_value,
     output logic                                         counter_clear
 );
+
+  logic reg_write;
+  logic [AddrWidth-1:0] reg_addr;
+  logic [DataWidth-1:0] reg_wdata;
+  logic [StrbWidth-1:0] reg_strb;
 
   cfg_t staged;
   cfg_t active;
@@ -74,6 +78,11 @@ module lpw_regfile
   logic write_ok;
   logic apply_ok;
   logic [DataWidth-1:0] read_data;
+
+  assign reg_write = reg_req.write;
+  assign reg_addr = reg_req.addr;
+  assign reg_wdata = reg_req.wdata;
+  assign reg_strb = reg_req.strb;
 
   assign aligned = (reg_addr[1:0] == 2'b00);
   assign in_low = (reg_addr[AddrWidth-1:6] == '0);
@@ -136,7 +145,7 @@ module lpw_regfile
     end
   end
 
-  assign reg_error = refuse;
+  assign reg_rsp.error = refuse;
   assign write_ok = reg_valid && reg_write && !refuse;
   assign apply_ok = write_ok && sel_control && reg_wdata[ControlApplyBit];
   assign counter_clear = write_ok && sel_control && reg_wdata[ControlClearBit];
@@ -281,7 +290,7 @@ module lpw_regfile
     end
   end
 
-  assign reg_rdata = read_data;
+  assign reg_rsp.rdata = read_data;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) apply_ok |-> !apply_pending);
@@ -291,7 +300,7 @@ module lpw_regfile
       apply_pending |-> cdf_valid[staged.cdf_bank]);
   assert property (@(posedge clk) disable iff (!rst_n) cdf_write |=> !reg_valid);
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(cfg_next));
-  assert property (@(posedge clk) disable iff (!rst_n) reg_valid |-> !$isunknown(reg_error));
+  assert property (@(posedge clk) disable iff (!rst_n) reg_valid |-> !$isunknown(reg_rsp.error));
 `endif
 
 endmodule

@@ -1,15 +1,15 @@
 module lpw_sync #(
-    parameter int unsigned WIDTH = 1,
+    parameter type data_t = logic,
     parameter int unsigned STAGES = 2,
-    parameter logic [WIDTH-1:0] RESET_VALUE = '0
+    parameter data_t RESET_VALUE = '0
 ) (
-    input  logic             clk,
-    input  logic             rst_n,
-    input  logic [WIDTH-1:0] d,
-    output logic [WIDTH-1:0] q
+    input  logic  clk,
+    input  logic  rst_n,
+    input  data_t d,
+    output data_t q
 );
 
-  logic [STAGES-1:0][WIDTH-1:0] chain;
+  data_t [STAGES-1:0] chain;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

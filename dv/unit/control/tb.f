@@ -4,6 +4,7 @@ rtl/lpw_control_pkg.sv
 rtl/lpw_sync.sv
 rtl/lpw_reset_sync.sv
 rtl/lpw_apb_port.sv
+rtl/lpw_apb_bridge.sv
 rtl/lpw_apb_core.sv
 rtl/lpw_regfile.sv
 rtl/lpw_cdf_banks.sv

@@ -428,11 +428,11 @@ module tb_control;
       do_apply = 0;
       do_clear = 0;
       write_ok = 0;
-      if (dut.u_apb_core.reg_valid) begin
-        write = dut.u_apb_core.reg_write;
-        addr  = dut.u_apb_core.reg_addr;
-        wdata = dut.u_apb_core.reg_wdata;
-        strb  = dut.u_apb_core.reg_strb;
+      if (dut.reg_valid) begin
+        write = dut.reg_req.write;
+        addr  = dut.reg_req.addr;
+        wdata = dut.reg_req.wdata;
+        strb  = dut.reg_req.strb;
         model_access(write, addr, wdata, strb, starting, start_bank, err, rdata, do_apply,
                      do_clear);
         write_ok = write && !err;
@@ -667,7 +667,7 @@ module tb_control;
       weight_count <= '0;
       egress_count <= '0;
       since_event++;
-      if (event_request || (event_align && dut.u_apb_core.take) || (traffic && rst_n && since_event >= event_gap &&
+      if (event_request || (event_align && dut.u_bridge.u_apb_core.take) || (traffic && rst_n && since_event >= event_gap &&
                             $urandom_range(
               0, 3
           ) == 0)) begin
