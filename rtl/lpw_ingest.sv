@@ -473,9 +473,18 @@ module lpw_ingest
     ctx.neutral_count = meta_neutral[read_buffer];
   end
 
-  for (genvar i = 0; i < LANES; i++) begin : g_occupied
-    assign charged_occupied[i] = CountWidth'(i) < meta_charged[read_buffer];
-    assign neutral_occupied[i] = CountWidth'(i) < meta_neutral[read_buffer];
+  // occupied slots of the buffer to be read, taken in the cycle before the swap when its
+  // counts are final, so that no count compare sits in front of the copy-out mux
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      charged_occupied <= '0;
+      neutral_occupied <= '0;
+    end else if (swap_pipe[SwapDelay-2]) begin
+      for (int i = 0; i < LANES; i++) begin
+        charged_occupied[i] <= CountWidth'(i) < meta_charged[swap_buffer[SwapDelay-2]];
+        neutral_occupied[i] <= CountWidth'(i) < meta_neutral[swap_buffer[SwapDelay-2]];
+      end
+    end
   end
 
   // targets, refs and copies read straight from the store flops
@@ -563,6 +572,13 @@ module lpw_ingest
   assert property (@(posedge clk) disable iff (!rst_n)
       ctx_valid |-> !(write_req[0].write || write_req[1].write) || write_buffer != read_buffer);
   assert property (@(posedge clk) disable iff (!rst_n) swap_pipe[SwapDelay-2] |-> !read_active);
+
+  // the occupancy taken before the swap holds for the whole read
+  for (genvar i = 0; i < LANES; i++) begin : g_occupied_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_active |-> charged_occupied[i] == (CountWidth'(i) < meta_charged[read_buffer]) &&
+        neutral_occupied[i] == (CountWidth'(i) < meta_neutral[read_buffer]));
+  end
 `endif
 
 endmodule
