@@ -182,11 +182,13 @@ is fixed by the schedule, and the receiving unit checks it with assertions.
      - weight, egress
      - Slots ``8g`` to ``8g + 7``: keep flag and output word, 202 to 209.
    * - ``count``
-     - ingest to control
-     - Counter increments of the cycle for discarded beats and illegal types.
+     - ingest, control
+     - Counter increments for discarded beats and illegal types, two cycles
+       after the cycle in which the beat is accepted.
    * - ``retire_valid``, ``retire``
-     - egress to control
-     - Every count of one event at 211, from the context and the egress.
+     - egress, control
+     - Every other count of one event at 210, from the context and the
+       egress.
 
 Units
 -----
@@ -201,6 +203,11 @@ double-buffered and held in flops, so the pair array loads all targets in one
 cycle and reads two references a cycle. While the array runs, the ingest
 copies out what later units need. It paces first beats to one every 86 cycles
 and performs the forced close.
+
+The ingest counts each event's candidates of both classes in the open beats,
+with those truncated and those with an illegal phi, one cycle behind the
+classification, and the context carries these counts. Candidates of discarded
+beats and illegal types go to the control unit as ``count`` instead.
 
 Pair array
 ~~~~~~~~~~
@@ -260,6 +267,13 @@ Each bank is an ``lpw_egress_bank``, which stores words of a type given as a
 parameter without reading them. Reading starts once the event's last write is
 done.
 
+The retire record of every event, dropped ones included, is built from the
+claim on. The claim writes the outcome and the context's counts, and each
+gathered group adds its passed charged or kept neutral words to the sent or
+dropped count and takes them from the stored count, which leaves the pile-up
+and cut counts. The record is presented at 210, one cycle after the last
+possible neutral group, whatever ``LANES`` is.
+
 Control
 ~~~~~~~
 
@@ -276,6 +290,13 @@ candidates in, truncated, with an illegal phi, pile-up or cut, dropped and
 sent. The control unit adds the whole record at one edge. Only a discarded
 beat counts outside it, and its candidates go to ``IN`` and ``DISCARD`` at the
 same edge.
+
+Each counter is an ``lpw_counter``, a wrapping count with its snapshot
+register, generic in its widths. A register stage in front of the counters
+adds the discarded candidates of the cycle to the record's ``IN`` counts, so
+no counter's add follows another adder. The counters therefore change at the
+end of the cycle after ``count`` or a record is presented, which for a record
+is 211, its retire edge.
 
 The bridge (``lpw_apb_bridge``) joins the APB half and the core half and
 carries one request struct (write, address, data, strobes) and one response

@@ -519,10 +519,10 @@ specified. A snapshot equals the counters at one edge of that window.
 An event's counts, except those of discarded beats and ``BAD_TYPE``, are all
 added at one edge, its retire edge, a fixed number of cycles after its cycle 0
 (see Latency and rate). Every candidate of a beat discarded after a forced
-close is added to its class's ``IN`` and ``DISCARD`` counters together at one
-edge, 3 cycles after the edge at which the beat is accepted. ``BAD_TYPE``
-counts at that same edge for every beat, discarded or not. So every snapshot
-balances exactly, modulo 2^32, whenever it is taken:
+close is added to its class's ``IN`` and ``DISCARD`` counters together, at one
+edge three cycles after the edge at which the beat is accepted. ``BAD_TYPE``
+counts at that edge of its beat, in open events and discarded beats alike. So
+every snapshot balances exactly, modulo 2^32, whenever it is taken:
 ``CH_IN = CH_DISCARD + CH_TRUNCATED + CH_BAD_PHI + CH_PILEUP + CH_DROPPED +
 CH_SENT``, ``NE_IN = NE_DISCARD + NE_TRUNCATED + NE_BAD_PHI + NE_CUT +
 NE_DROPPED + NE_SENT`` and ``EVENTS_IN = EVENTS_OUT + EVENTS_DROPPED``. A

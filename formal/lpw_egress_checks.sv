@@ -24,7 +24,8 @@ module lpw_egress_checks
     input logic                  m_axis_tlast,
     input logic [TuserWidth-1:0] m_axis_tuser,
 
-    input egress_count_t count,
+    input logic retire_valid,
+    input retire_t retire,
     input logic [1:0] occupancy,
     input logic write_valid
 );

@@ -45,7 +45,8 @@ module lpw_egress_formal
   logic [BeatWidth-1:0] m_axis_tdata;
   logic m_axis_tlast;
   logic [TuserWidth-1:0] m_axis_tuser;
-  egress_count_t count;
+  logic retire_valid;
+  retire_t retire;
 
   // reset in the first cycle and wherever the solver asks for it
   logic started = 1'b0;
@@ -119,7 +120,8 @@ module lpw_egress_formal
       .m_axis_tdata(m_axis_tdata),
       .m_axis_tlast(m_axis_tlast),
       .m_axis_tuser(m_axis_tuser),
-      .count(count)
+      .retire_valid(retire_valid),
+      .retire(retire)
   );
 
   lpw_egress_props u_props (
@@ -131,7 +133,8 @@ module lpw_egress_formal
       .m_axis_tdata(m_axis_tdata),
       .m_axis_tlast(m_axis_tlast),
       .m_axis_tuser(m_axis_tuser),
-      .count(count),
+      .retire_valid(retire_valid),
+      .retire(retire),
       .occupancy(u_egress.occupancy),
       .write_valid(u_egress.write_valid)
   );

@@ -12,10 +12,17 @@ module lpw_egress_props
     input logic                  m_axis_tlast,
     input logic [TuserWidth-1:0] m_axis_tuser,
 
-    input egress_count_t count,
+    input logic retire_valid,
+    // only the claim's outcome is checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input retire_t retire,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [1:0] occupancy,
     input logic write_valid
 );
+
+  localparam int unsigned RetireDelay = TimeRetire - 1 - TimeClaim;
+  localparam int unsigned AgeWidth = 8;
 
   logic taken;
   logic release_event;
@@ -25,8 +32,8 @@ module lpw_egress_props
   logic keep;
   logic dropping;
   logic last_drop;
-  logic last_kept;
-  logic last_dropped;
+  logic claim_kept;
+  logic [AgeWidth-1:0] claim_age;
   logic hold;
   logic [BeatWidth-1:0] hold_data;
   logic hold_last;
@@ -43,8 +50,8 @@ module lpw_egress_props
       out_count <= '0;
       dropping <= 1'b1;
       last_drop <= 1'b1;
-      last_kept <= 1'b0;
-      last_dropped <= 1'b0;
+      claim_kept <= 1'b0;
+      claim_age <= '1;
       hold <= 1'b0;
     end else begin
       if (claim_valid && keep) begin
@@ -57,8 +64,12 @@ module lpw_egress_props
         dropping <= !keep;
       end
       last_drop <= claim_valid ? !keep : dropping;
-      last_kept <= claim_valid && keep;
-      last_dropped <= claim_valid && !keep;
+      if (claim_valid) begin
+        claim_kept <= keep;
+        claim_age  <= AgeWidth'(1);
+      end else if (claim_age != '1) begin
+        claim_age <= claim_age + 1'b1;
+      end
       hold <= m_axis_tvalid && !m_axis_tready;
     end
   end
@@ -84,9 +95,13 @@ module lpw_egress_props
       if (m_axis_tvalid) assert (held != 2'd0);
 
       // a claim with both slots held drops the event and writes nothing
-      assert (count.event_out == last_kept);
-      assert (count.event_dropped == last_dropped);
       if (write_valid) assert (!last_drop);
+
+      // one retire record a claim, at its fixed time, with the claim's outcome
+      assert (retire_valid == (claim_age == AgeWidth'(RetireDelay)));
+      if (retire_valid) begin
+        assert (retire.event_out == claim_kept && retire.event_dropped == !claim_kept);
+      end
     end
   end
 `else
@@ -96,9 +111,11 @@ module lpw_egress_props
   assert property (@(posedge clk) disable iff (!rst_n) held <= 2'd2);
   assert property (@(posedge clk) disable iff (!rst_n) occupancy == held);
   assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> held != 2'd0);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      claim_valid |=> count.event_out == $past(keep) && count.event_dropped == !$past(keep));
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> !last_drop);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_valid == (claim_age == AgeWidth'(RetireDelay)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_valid |-> retire.event_out == claim_kept && retire.event_dropped == !claim_kept);
 `endif
 
 endmodule

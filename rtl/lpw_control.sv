@@ -27,8 +27,8 @@ module lpw_control
     input region_stats_t [ Regions-1:0] stats,
 
     input ingest_count_t ingest_count,
-    input weight_count_t weight_count,
-    input egress_count_t egress_count,
+    input logic          retire_valid,
+    input retire_t       retire,
 
     output cfg_t                                                 cfg_next,
     output logic [CdfBanks-1:0][CdfEntries-1:0][WeightWidth-1:0] cdf_table
@@ -47,6 +47,7 @@ module lpw_control
   logic [CdfBanks-1:0] cdf_valid;
   logic [CdfBanks-1:0] cdf_in_flight;
   logic counter_clear;
+  logic counter_snapshot;
   logic [CounterSlots-1:0][CountValueWidth-1:0] counter_value;
 
   // protection type has no meaning here
@@ -102,7 +103,8 @@ module lpw_control
       .cdf_write_index(cdf_write_index),
       .cdf_write_data(cdf_write_data),
       .counter_value(counter_value),
-      .counter_clear(counter_clear)
+      .counter_clear(counter_clear),
+      .counter_snapshot(counter_snapshot)
   );
 
   lpw_cdf_banks u_cdf_banks (
@@ -123,10 +125,11 @@ module lpw_control
       .clk(clk),
       .rst_n(rst_n),
       .clear(counter_clear),
+      .snapshot(counter_snapshot),
       .ingest_count(ingest_count),
-      .weight_count(weight_count),
-      .egress_count(egress_count),
-      .value(counter_value)
+      .retire_valid(retire_valid),
+      .retire(retire),
+      .snapshot_value(counter_value)
   );
 
 endmodule

@@ -84,6 +84,7 @@ package lpw_control_pkg;
   // CONTROL and STATUS fields
   localparam int unsigned ControlApplyBit = 0;
   localparam int unsigned ControlClearBit = 1;
+  localparam int unsigned ControlSnapshotBit = 2;
   localparam int unsigned StatusPendingBit = 0;
   localparam int unsigned StatusActiveBankBit = 1;
   localparam int unsigned StatusValidBit = 2;

@@ -5,41 +5,56 @@ module lpw_counters
     input logic clk,
     input logic rst_n,
     input logic clear,
+    input logic snapshot,
 
     input ingest_count_t ingest_count,
-    input weight_count_t weight_count,
-    input egress_count_t egress_count,
+    input logic          retire_valid,
+    input retire_t       retire,
 
-    output logic [CounterSlots-1:0][CountValueWidth-1:0] value
+    output logic [CounterSlots-1:0][CountValueWidth-1:0] snapshot_value
 );
 
-  localparam int unsigned StepWidth = CountWidth;
+  localparam int unsigned StepWidth = EventCountWidth;
 
+  retire_t record;
+  logic [CounterSlots-1:0][StepWidth-1:0] step_next;
   logic [CounterSlots-1:0][StepWidth-1:0] step;
+  logic [CounterSlots-1:0][CountValueWidth-1:0] value;
 
-  // increments by slot
+  // increments by slot, a discarded beat's candidates in IN and DISCARD together
   always_comb begin
-    step = '0;
-    step[SlotEventsIn] = StepWidth'(ingest_count.event_in);
-    step[SlotEventsOut] = StepWidth'(egress_count.event_out);
-    step[SlotEventsDropped] = StepWidth'(egress_count.event_dropped);
-    step[SlotEventsOverlong] = StepWidth'(ingest_count.event_overlong);
-    step[SlotEventsTruncated] = StepWidth'(ingest_count.event_truncated);
-    step[SlotBadType] = StepWidth'(ingest_count.bad_type);
-    step[SlotChIn] = StepWidth'(ingest_count.charged_in);
-    step[SlotChDiscard] = StepWidth'(ingest_count.charged_discard);
-    step[SlotChTruncated] = StepWidth'(ingest_count.charged_truncated);
-    step[SlotChBadPhi] = StepWidth'(ingest_count.charged_bad_phi);
-    step[SlotChPileup] = egress_count.charged_pileup;
-    step[SlotChDropped] = egress_count.charged_dropped;
-    step[SlotChSent] = egress_count.charged_sent;
-    step[SlotNeIn] = StepWidth'(ingest_count.neutral_in);
-    step[SlotNeDiscard] = StepWidth'(ingest_count.neutral_discard);
-    step[SlotNeTruncated] = StepWidth'(ingest_count.neutral_truncated);
-    step[SlotNeBadPhi] = StepWidth'(ingest_count.neutral_bad_phi);
-    step[SlotNeCut] = StepWidth'(weight_count.neutral_cut);
-    step[SlotNeDropped] = egress_count.neutral_dropped;
-    step[SlotNeSent] = egress_count.neutral_sent;
+    record = retire_valid ? retire : '0;
+    step_next = '0;
+    step_next[SlotEventsIn] = StepWidth'(retire_valid);
+    step_next[SlotEventsOut] = StepWidth'(record.event_out);
+    step_next[SlotEventsDropped] = StepWidth'(record.event_dropped);
+    step_next[SlotEventsOverlong] = StepWidth'(record.event_overlong);
+    step_next[SlotEventsTruncated] = StepWidth'(record.event_truncated);
+    step_next[SlotBadType] = StepWidth'(ingest_count.bad_type);
+    step_next[SlotChIn] = record.charged_input.total + StepWidth'(ingest_count.charged_discard);
+    step_next[SlotChDiscard] = StepWidth'(ingest_count.charged_discard);
+    step_next[SlotChTruncated] = record.charged_input.truncated;
+    step_next[SlotChBadPhi] = record.charged_input.bad_phi;
+    step_next[SlotChPileup] = StepWidth'(record.charged_pileup);
+    step_next[SlotChDropped] = StepWidth'(record.charged_dropped);
+    step_next[SlotChSent] = StepWidth'(record.charged_sent);
+    step_next[SlotNeIn] = record.neutral_input.total + StepWidth'(ingest_count.neutral_discard);
+    step_next[SlotNeDiscard] = StepWidth'(ingest_count.neutral_discard);
+    step_next[SlotNeTruncated] = record.neutral_input.truncated;
+    step_next[SlotNeBadPhi] = record.neutral_input.bad_phi;
+    step_next[SlotNeCut] = StepWidth'(record.neutral_cut);
+    step_next[SlotNeDropped] = StepWidth'(record.neutral_dropped);
+    step_next[SlotNeSent] = StepWidth'(record.neutral_sent);
+  end
+
+  // registered, so that the sum above never chains into a counter's add; every count
+  // of the record still reaches its counter at the same edge
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step <= '0;
+    end else begin
+      step <= step_next;
+    end
   end
 
   for (genvar slot = 0; slot < CounterSlots; slot++) begin : g_slot
@@ -48,17 +63,37 @@ module lpw_counters
           .WIDTH(CountValueWidth),
           .STEP_WIDTH(StepWidth)
       ) u_counter (
-          .clk  (clk),
+          .clk(clk),
           .rst_n(rst_n),
           .clear(clear),
-          .step (step[slot]),
-          .value(value[slot])
+          .snapshot(snapshot),
+          .step(step[slot]),
+          .value(value[slot]),
+          .snapshot_value(snapshot_value[slot])
       );
     end else begin : g_empty
       logic unused_step;
       assign unused_step = ^step[slot];
       assign value[slot] = '0;
+      assign snapshot_value[slot] = '0;
     end
   end
+
+`ifndef SYNTHESIS
+  // the sums of an event fit the step
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_valid |-> int'(retire.charged_input.total) + 2 < 2 ** StepWidth &&
+      int'(retire.neutral_input.total) + 2 < 2 ** StepWidth);
+
+  // the live counters balance at every edge, so every snapshot does
+  assert property (@(posedge clk) disable iff (!rst_n)
+      value[SlotEventsIn] == value[SlotEventsOut] + value[SlotEventsDropped]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      value[SlotChIn] == value[SlotChDiscard] + value[SlotChTruncated] + value[SlotChBadPhi] +
+      value[SlotChPileup] + value[SlotChDropped] + value[SlotChSent]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      value[SlotNeIn] == value[SlotNeDiscard] + value[SlotNeTruncated] + value[SlotNeBadPhi] +
+      value[SlotNeCut] + value[SlotNeDropped] + value[SlotNeSent]);
+`endif
 
 endmodule

@@ -7,7 +7,7 @@ module lpw_egress
     input logic rst_n,
 
     input logic claim_valid,
-    // only the sequence number and flags of the context are used here
+    // only the sequence number, flags and counts of the context are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input ctx_t claim_ctx,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -27,7 +27,8 @@ module lpw_egress
     output logic                  m_axis_tlast,
     output logic [TuserWidth-1:0] m_axis_tuser,
 
-    output egress_count_t count
+    output logic    retire_valid,
+    output retire_t retire
 );
 
   localparam int unsigned Slots = 2;
@@ -45,6 +46,8 @@ module lpw_egress
   localparam int unsigned PairIndexWidth = $clog2(PairsPerRow);
   localparam int unsigned ReadyDelay = TimeFirstOut - TimeClaim - 2;
   localparam int unsigned ReadyWidth = $clog2(ReadyDelay + 1);
+  localparam int unsigned RetireDelay = TimeRetire - 1 - TimeClaim;
+  localparam int unsigned RetireWidth = $clog2(RetireDelay + 1);
 
   // charged copy
   logic [LANES-1:0] charged_pass;
@@ -103,7 +106,10 @@ module lpw_egress
   logic [$clog2(BankRows)-1:0] read_row;
   cand_t read_low;
   cand_t read_high;
-  egress_count_t count_next;
+
+  // retire record
+  logic retire_run;
+  logic [RetireWidth-1:0] retire_time;
 
   // charged copy, passed candidates only
   always_ff @(posedge clk) begin
@@ -332,34 +338,56 @@ module lpw_egress
     end
   end
 
-  // counter increments
-  always_comb begin
-    count_next = '0;
-    if (copy_valid && !copy_phase) begin
-      for (int k = 0; k < CopyWidth; k++) begin
-        count_next.charged_pileup = count_next.charged_pileup +
-            CountWidth'(copies[k].valid && !copies[k].word.pv);
+  // retire record: the claim's outcome and the context's counts, then each group's
+  // passed or kept words, which leave the stored rest as pile-up or cut
+  always_ff @(posedge clk) begin
+    if (claim_valid) begin
+      retire.event_out <= claim_ok;
+      retire.event_dropped <= !claim_ok;
+      retire.event_overlong <= claim_ctx.overlong;
+      retire.event_truncated <= claim_ctx.truncated;
+      retire.charged_input <= claim_ctx.charged_input;
+      retire.charged_pileup <= claim_ctx.charged_count - CountWidth'(gather_count);
+      retire.charged_dropped <= claim_ok ? '0 : CountWidth'(gather_count);
+      retire.charged_sent <= claim_ok ? CountWidth'(gather_count) : '0;
+      retire.neutral_input <= claim_ctx.neutral_input;
+      retire.neutral_cut <= claim_ctx.neutral_count;
+      retire.neutral_dropped <= '0;
+      retire.neutral_sent <= '0;
+    end else if (gather_charged) begin
+      retire.charged_pileup <= retire.charged_pileup - CountWidth'(gather_count);
+      if (gather_drop) begin
+        retire.charged_dropped <= retire.charged_dropped + CountWidth'(gather_count);
+      end else begin
+        retire.charged_sent <= retire.charged_sent + CountWidth'(gather_count);
+      end
+    end else if (gather_neutral) begin
+      retire.neutral_cut <= retire.neutral_cut - CountWidth'(gather_count);
+      if (gather_drop) begin
+        retire.neutral_dropped <= retire.neutral_dropped + CountWidth'(gather_count);
+      end else begin
+        retire.neutral_sent <= retire.neutral_sent + CountWidth'(gather_count);
       end
     end
-    if (gather_charged && !gather_neutral) begin
-      if (gather_drop) count_next.charged_dropped = CountWidth'(gather_count);
-      else count_next.charged_sent = CountWidth'(gather_count);
-    end
-    if (gather_neutral) begin
-      if (gather_drop) count_next.neutral_dropped = CountWidth'(gather_count);
-      else count_next.neutral_sent = CountWidth'(gather_count);
-    end
-    count_next.event_out = claim_valid && claim_ok;
-    count_next.event_dropped = claim_valid && !claim_ok;
   end
 
+  // the record leaves at a fixed time after the claim, whatever the lane count
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count <= '0;
-    end else begin
-      count <= count_next;
+      retire_run  <= 1'b0;
+      retire_time <= '0;
+    end else if (claim_valid) begin
+      retire_run  <= 1'b1;
+      retire_time <= RetireWidth'(1);
+    end else if (retire_run) begin
+      retire_time <= retire_time + 1'b1;
+      if (retire_time == RetireWidth'(RetireDelay)) begin
+        retire_run <= 1'b0;
+      end
     end
   end
+
+  assign retire_valid = retire_run && (retire_time == RetireWidth'(RetireDelay));
 
 `ifndef SYNTHESIS
   initial begin
@@ -395,6 +423,21 @@ module lpw_egress
       neutral_valid |-> !gather_charged && neutral_group == neutral_expected);
   assert property (@(posedge clk) disable iff (!rst_n)
       gather_charged || gather_neutral |-> gather_position + PosWidth'(gather_count) <= PosWidth'(MaxWords));
+
+  // every group of an event is counted before its record leaves, and the record balances
+  assert property (@(posedge clk) disable iff (!rst_n) claim_valid |-> !retire_run);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gather_charged || gather_neutral |-> retire_run && !retire_valid || claim_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_valid |-> retire.event_out != retire.event_dropped);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_valid |-> int'(retire.charged_input.total) == int'(retire.charged_input.truncated) +
+      int'(retire.charged_input.bad_phi) + int'(retire.charged_pileup) +
+      int'(retire.charged_dropped) + int'(retire.charged_sent));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_valid |-> int'(retire.neutral_input.total) == int'(retire.neutral_input.truncated) +
+      int'(retire.neutral_input.bad_phi) + int'(retire.neutral_cut) +
+      int'(retire.neutral_dropped) + int'(retire.neutral_sent));
 `endif
 
 endmodule

@@ -61,6 +61,19 @@ module lpw_ingest
     cand_t word;
   } store_req_t;
 
+  // candidates of one beat by class and cause
+  typedef struct packed {
+    logic [1:0] charged_in;
+    logic [1:0] charged_truncated;
+    logic [1:0] charged_bad_phi;
+    logic [1:0] neutral_in;
+    logic [1:0] neutral_truncated;
+    logic [1:0] neutral_bad_phi;
+    logic [1:0] charged_discard;
+    logic [1:0] neutral_discard;
+    logic [1:0] bad_type;
+  } beat_count_t;
+
   state_e state;
   logic running;
   logic [AgeWidth-1:0] slot_age;
@@ -77,6 +90,8 @@ module lpw_ingest
   logic [Buffers-1:0] meta_overlong;
   logic [Buffers-1:0][CountWidth-1:0] meta_charged;
   logic [Buffers-1:0][CountWidth-1:0] meta_neutral;
+  input_count_t [Buffers-1:0] meta_charged_input;
+  input_count_t [Buffers-1:0] meta_neutral_input;
 
   // input register
   logic in_store;
@@ -95,7 +110,8 @@ module lpw_ingest
   logic [CountWidth-1:0] charged_fill;
   logic [CountWidth-1:0] neutral_fill;
   logic truncated_now;
-  ingest_count_t count_next;
+  beat_count_t count_next;
+  beat_count_t beat_count;
 
   // pt squared
   logic class_buffer;
@@ -220,6 +236,8 @@ module lpw_ingest
       meta_overlong  <= '0;
       meta_charged   <= '0;
       meta_neutral   <= '0;
+      meta_charged_input <= '0;
+      meta_neutral_input <= '0;
     end else begin
       if (in_store) begin
         meta_charged[in_buffer] <= charged_fill;
@@ -231,11 +249,28 @@ module lpw_ingest
       if (close_at_limit) begin
         meta_overlong[fill_buffer] <= 1'b1;
       end
+
+      // the event's counts, one cycle behind the beat
+      meta_charged_input[class_buffer].total <= meta_charged_input[class_buffer].total +
+          EventCountWidth'(beat_count.charged_in);
+      meta_charged_input[class_buffer].truncated <= meta_charged_input[class_buffer].truncated +
+          EventCountWidth'(beat_count.charged_truncated);
+      meta_charged_input[class_buffer].bad_phi <= meta_charged_input[class_buffer].bad_phi +
+          EventCountWidth'(beat_count.charged_bad_phi);
+      meta_neutral_input[class_buffer].total <= meta_neutral_input[class_buffer].total +
+          EventCountWidth'(beat_count.neutral_in);
+      meta_neutral_input[class_buffer].truncated <= meta_neutral_input[class_buffer].truncated +
+          EventCountWidth'(beat_count.neutral_truncated);
+      meta_neutral_input[class_buffer].bad_phi <= meta_neutral_input[class_buffer].bad_phi +
+          EventCountWidth'(beat_count.neutral_bad_phi);
+
       if (first_beat) begin
         meta_truncated[!fill_buffer] <= 1'b0;
         meta_overlong[!fill_buffer]  <= 1'b0;
         meta_charged[!fill_buffer]   <= '0;
         meta_neutral[!fill_buffer]   <= '0;
+        meta_charged_input[!fill_buffer] <= '0;
+        meta_neutral_input[!fill_buffer] <= '0;
       end
     end
   end
@@ -274,10 +309,8 @@ module lpw_ingest
 
       if (in_discard && word_present[w]) begin
         if (word_charged[w]) begin
-          count_next.charged_in = count_next.charged_in + 1'b1;
           count_next.charged_discard = count_next.charged_discard + 1'b1;
         end else if (word_neutral[w]) begin
-          count_next.neutral_in = count_next.neutral_in + 1'b1;
           count_next.neutral_discard = count_next.neutral_discard + 1'b1;
         end else begin
           count_next.bad_type = count_next.bad_type + 1'b1;
@@ -314,23 +347,24 @@ module lpw_ingest
         end
       end
     end
-
-    count_next.event_in = first_beat;
-    count_next.event_overlong = close_at_limit;
-    count_next.event_truncated = in_store && truncated_now && !meta_truncated[in_buffer];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count <= '0;
+      beat_count <= '0;
       class_buffer <= 1'b0;
       square_req <= '0;
     end else begin
-      count <= count_next;
+      beat_count <= count_next;
       class_buffer <= in_buffer;
       square_req <= class_req;
     end
   end
+
+  // discarded beats and illegal types go to the counters directly
+  assign count.charged_discard = beat_count.charged_discard;
+  assign count.neutral_discard = beat_count.neutral_discard;
+  assign count.bad_type = beat_count.bad_type;
 
   // pt squared from three 8 by 8 products, summed in the next stage and normalized at the store
   for (genvar w = 0; w < WordsPerBeat; w++) begin : g_square
@@ -471,6 +505,8 @@ module lpw_ingest
     ctx.overlong = meta_overlong[read_buffer];
     ctx.charged_count = meta_charged[read_buffer];
     ctx.neutral_count = meta_neutral[read_buffer];
+    ctx.charged_input = meta_charged_input[read_buffer];
+    ctx.neutral_input = meta_neutral_input[read_buffer];
   end
 
   // occupied slots of the buffer to be read, taken in the cycle before the swap when its
@@ -545,6 +581,8 @@ module lpw_ingest
   initial begin
     assert (LANES >= 8 && LANES <= MaxLanes && LANES % 8 == 0)
     else $fatal(1, "lpw_ingest: LANES must be a multiple of 8 up to %0d", MaxLanes);
+    assert (2 ** EventCountWidth > WordsPerBeat * SlotCycles)
+    else $fatal(1, "lpw_ingest: EventCountWidth cannot hold an event's candidates");
   end
 
   // stream handshake and pacing
@@ -579,6 +617,21 @@ module lpw_ingest
         read_active |-> charged_occupied[i] == (CountWidth'(i) < meta_charged[read_buffer]) &&
         neutral_occupied[i] == (CountWidth'(i) < meta_neutral[read_buffer]));
   end
+
+  // every candidate of the open beats is stored, truncated or has an illegal phi
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_valid |-> int'(ctx.charged_input.total) == int'(ctx.charged_count) +
+      int'(ctx.charged_input.truncated) + int'(ctx.charged_input.bad_phi) &&
+      int'(ctx.neutral_input.total) == int'(ctx.neutral_count) +
+      int'(ctx.neutral_input.truncated) + int'(ctx.neutral_input.bad_phi));
+
+  // an event's counts are complete at the swap, and a buffer is cleared only after its last count
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_valid && class_buffer == read_buffer |->
+      beat_count.charged_in == '0 && beat_count.neutral_in == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_beat && class_buffer != fill_buffer |->
+      beat_count.charged_in == '0 && beat_count.neutral_in == '0);
 `endif
 
 endmodule

@@ -144,6 +144,15 @@ package lpw_pkg;
       region: '{RegionCfgDefault, RegionCfgDefault, RegionCfgDefault, RegionCfgDefault}
   };
 
+  // candidates of one class in an event's open beats, at most two a beat over 86 beats
+  localparam int unsigned EventCountWidth = 8;
+
+  typedef struct packed {
+    logic [EventCountWidth-1:0] total;
+    logic [EventCountWidth-1:0] truncated;
+    logic [EventCountWidth-1:0] bad_phi;
+  } input_count_t;
+
   // event context carried by the sequencer token
   typedef struct packed {
     cfg_t cfg;
@@ -152,6 +161,8 @@ package lpw_pkg;
     logic overlong;
     logic [CountWidth-1:0] charged_count;
     logic [CountWidth-1:0] neutral_count;
+    input_count_t charged_input;
+    input_count_t neutral_input;
   } ctx_t;
 
   // ingest to pair array
@@ -201,33 +212,28 @@ package lpw_pkg;
     cand_t word;
   } neutral_out_t;
 
-  // counter increments
+  // counter increments of discarded beats and illegal types, by the cycle
   typedef struct packed {
-    logic [1:0] charged_in;
-    logic [1:0] neutral_in;
     logic [1:0] charged_discard;
     logic [1:0] neutral_discard;
-    logic [1:0] charged_truncated;
-    logic [1:0] neutral_truncated;
-    logic [1:0] charged_bad_phi;
-    logic [1:0] neutral_bad_phi;
     logic [1:0] bad_type;
-    logic event_in;
-    logic event_overlong;
-    logic event_truncated;
   } ingest_count_t;
 
-  typedef struct packed {logic [3:0] neutral_cut;} weight_count_t;
-
+  // every other count of one event, added at its retire edge
   typedef struct packed {
+    logic event_out;
+    logic event_dropped;
+    logic event_overlong;
+    logic event_truncated;
+    input_count_t charged_input;
     logic [CountWidth-1:0] charged_pileup;
     logic [CountWidth-1:0] charged_dropped;
     logic [CountWidth-1:0] charged_sent;
+    input_count_t neutral_input;
+    logic [CountWidth-1:0] neutral_cut;
     logic [CountWidth-1:0] neutral_dropped;
     logic [CountWidth-1:0] neutral_sent;
-    logic event_out;
-    logic event_dropped;
-  } egress_count_t;
+  } retire_t;
 
   // schedule, in cycles after the event's first accepted beat
   localparam int unsigned SlotCycles = 86;
@@ -243,5 +249,9 @@ package lpw_pkg;
   localparam int unsigned TimeWeightOut = 202;
   localparam int unsigned TimeFirstOut = 213;
   localparam int unsigned TimeCdfLastUse = 209;
+
+  // the counters add an event's retire record at the end of this cycle, and the egress
+  // presents the record in the cycle before, once its last neutral group is counted
+  localparam int unsigned TimeRetire = TimeWeightOut + MaxLanes / AlphaGroupSize + 1;
 
 endpackage

@@ -30,7 +30,8 @@ module lpw_regfile
     output logic [  WeightWidth-1:0]                                  cdf_write_data,
 
     input  logic [CounterSlots-1:0][CountValueWidth-1:0] counter_value,
-    output logic                                         counter_clear
+    output logic                                         counter_clear,
+    output logic                                         counter_snapshot
 );
 
   logic reg_write;
@@ -149,6 +150,7 @@ module lpw_regfile
   assign write_ok = reg_valid && reg_write && !refuse;
   assign apply_ok = write_ok && sel_control && reg_wdata[ControlApplyBit];
   assign counter_clear = write_ok && sel_control && reg_wdata[ControlClearBit];
+  assign counter_snapshot = write_ok && sel_control && reg_wdata[ControlSnapshotBit];
 
   assign cdf_write = write_ok && in_cdf;
   assign cdf_write_bank = cdf_bank;

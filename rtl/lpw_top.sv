@@ -88,8 +88,8 @@ module lpw_top
 
   // counters
   ingest_count_t ingest_count;
-  weight_count_t weight_count;
-  egress_count_t egress_count;
+  logic retire_valid;
+  retire_t retire;
 
   lpw_reset_sync u_core_reset (
       .clk(clk),
@@ -207,8 +207,7 @@ module lpw_top
       .claim_ctx(claim_ctx),
       .neutral_valid(neutral_valid),
       .neutral_group(neutral_group),
-      .neutrals(neutrals),
-      .count(weight_count)
+      .neutrals(neutrals)
   );
 
   lpw_egress #(
@@ -230,7 +229,8 @@ module lpw_top
       .m_axis_tdata(m_axis_tdata),
       .m_axis_tlast(m_axis_tlast),
       .m_axis_tuser(m_axis_tuser),
-      .count(egress_count)
+      .retire_valid(retire_valid),
+      .retire(retire)
   );
 
   lpw_control u_control (
@@ -255,8 +255,8 @@ module lpw_top
       .stats_seq(stats_ctx.seq),
       .stats(stats),
       .ingest_count(ingest_count),
-      .weight_count(weight_count),
-      .egress_count(egress_count),
+      .retire_valid(retire_valid),
+      .retire(retire),
       .cfg_next(cfg_next),
       .cdf_table(cdf_table)
   );

@@ -27,8 +27,7 @@ module lpw_weight
 
     output logic                                neutral_valid,
     output logic          [AlphaGroupWidth-1:0] neutral_group,
-    output neutral_out_t  [ AlphaGroupSize-1:0] neutrals,
-    output weight_count_t                       count
+    output neutral_out_t  [ AlphaGroupSize-1:0] neutrals
 );
 
   localparam int unsigned Groups = LANES / AlphaGroupSize;
@@ -180,15 +179,6 @@ module lpw_weight
     for (int k = 0; k < AlphaGroupSize; k++) begin
       neutrals[k].keep = neutral_valid && lane_result[k].keep;
       neutrals[k].word = lane_result[k].word;
-    end
-  end
-
-  always_comb begin
-    count.neutral_cut = '0;
-    if (neutral_valid) begin
-      for (int k = 0; k < AlphaGroupSize; k++) begin
-        count.neutral_cut = count.neutral_cut + 4'(lane_cut[k]);
-      end
     end
   end
 

@@ -59,6 +59,7 @@
 
 #define LPW_CONTROL_APPLY (1u << 0)
 #define LPW_CONTROL_CLEAR (1u << 1)
+#define LPW_CONTROL_SNAPSHOT (1u << 2)
 
 #define LPW_STATUS_APPLY_PENDING (1u << 0)
 #define LPW_STATUS_ACTIVE_BANK (1u << 1)

@@ -76,6 +76,15 @@ def main():
             errors.append(f"{names[0]}: header 0x{actual[0]:03X}, specification 0x{expected[0]:03X}")
         checked += 1
 
+        # single-bit fields named in the contents, such as Bit 2 ``snapshot``
+        for bit, field in re.findall(r"Bit (\d+) ``(\w+)``", row[3] if len(row) > 3 else ""):
+            field_macro = f"{macro}_{field.upper()}"
+            if field_macro not in macros:
+                errors.append(f"{names[0]}.{field} is missing from the header")
+            elif evaluate(macros, field_macro) != 1 << int(bit):
+                errors.append(f"{names[0]}.{field}: header differs from bit {bit}")
+            checked += 1
+
         reset = re.search(r"Reset (-?\d+)\.", row[3] if len(row) > 3 else "")
         if reset and f"{macro}_RESET" in macros:
             if evaluate(macros, f"{macro}_RESET") != int(reset.group(1)):

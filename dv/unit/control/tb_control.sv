@@ -36,8 +36,8 @@ module tb_control;
   logic [SeqWidth-1:0] stats_seq = '0;
   region_stats_t [Regions-1:0] stats = '0;
   ingest_count_t ingest_count = '0;
-  weight_count_t weight_count = '0;
-  egress_count_t egress_count = '0;
+  logic retire_valid = 1'b0;
+  retire_t retire = '0;
   cfg_t cfg_next;
   logic [CdfBanks-1:0][CdfEntries-1:0][WeightWidth-1:0] cdf_table;
 
@@ -81,8 +81,8 @@ module tb_control;
       .stats_seq(stats_seq),
       .stats(stats),
       .ingest_count(ingest_count),
-      .weight_count(weight_count),
-      .egress_count(egress_count),
+      .retire_valid(retire_valid),
+      .retire(retire),
       .cfg_next(cfg_next),
       .cdf_table(cdf_table)
   );
@@ -112,6 +112,8 @@ module tb_control;
   region_stats_t [Regions-1:0] m_stat;
   logic [CdfBanks-1:0][CdfEntries-1:0][WeightWidth-1:0] m_bank;
   bit [22:0][31:0] m_count;
+  bit [22:0][31:0] m_snapshot;
+  bit [22:0][31:0] m_step;
   longint m_cycle = 0;
   longint m_last_start[2];
   bit m_started[2];
@@ -184,6 +186,8 @@ module tb_control;
       m_last_start[b] = 0;
     end
     m_count = '0;
+    m_snapshot = '0;
+    m_step = '0;
   endfunction
 
   function automatic bit bank_valid(input int b);
@@ -273,7 +277,7 @@ module tb_control;
   function automatic void model_access(
       input bit write, input bit [11:0] addr, input bit [31:0] wdata, input bit [3:0] strb,
       input bit starting, input bit start_bank, output bit err, output bit [31:0] rdata,
-      output bit do_apply, output bit do_clear);
+      output bit do_apply, output bit do_clear, output bit do_snapshot);
     int kind;
     int index;
     int sub;
@@ -283,6 +287,7 @@ module tb_control;
     rdata = 0;
     do_apply = 0;
     do_clear = 0;
+    do_snapshot = 0;
     read_only = kind inside {KId, KStatus, KApplyEvent, KStatEvent, KStatTotal, KStatMedian,
                              KCounter};
     if (kind == KNone) err = 1;
@@ -305,6 +310,7 @@ module tb_control;
       if (!err && kind == KControl) begin
         do_apply = wdata[0];
         do_clear = wdata[1];
+        do_snapshot = wdata[2];
       end
       return;
     end
@@ -326,7 +332,7 @@ module tb_control;
       KStatTotal:
       rdata = {14'd0, m_stat[index].floored, m_stat[index].fallback, 3'd0, m_stat[index].total};
       KStatMedian: rdata = {{14{m_stat[index].median[17]}}, m_stat[index].median};
-      KCounter: rdata = m_count[index];
+      KCounter: rdata = m_snapshot[index];
       KCdf: rdata = {16'd0, m_bank[index][sub]};
       default: rdata = 0;
     endcase
@@ -373,33 +379,37 @@ module tb_control;
     end
   endfunction
 
-  function automatic bit [31:0] saturate(input bit [31:0] value, input int step);
-    longint sum;
-    sum = longint'(value) + step;
-    return (sum > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : sum[31:0];
+  // the counts presented in a cycle reach the counters at the following edge, an event's
+  // record all together and a discarded beat's candidates in IN and DISCARD together
+  function automatic void model_steps();
+    retire_t r;
+    r = retire_valid ? retire : '0;
+    m_step = '0;
+    m_step[0]  = 32'(retire_valid);
+    m_step[1]  = 32'(r.event_out);
+    m_step[2]  = 32'(r.event_dropped);
+    m_step[3]  = 32'(r.event_overlong);
+    m_step[4]  = 32'(r.event_truncated);
+    m_step[5]  = 32'(ingest_count.bad_type);
+    m_step[8]  = 32'(r.charged_input.total) + 32'(ingest_count.charged_discard);
+    m_step[9]  = 32'(ingest_count.charged_discard);
+    m_step[10] = 32'(r.charged_input.truncated);
+    m_step[11] = 32'(r.charged_input.bad_phi);
+    m_step[12] = 32'(r.charged_pileup);
+    m_step[13] = 32'(r.charged_dropped);
+    m_step[14] = 32'(r.charged_sent);
+    m_step[16] = 32'(r.neutral_input.total) + 32'(ingest_count.neutral_discard);
+    m_step[17] = 32'(ingest_count.neutral_discard);
+    m_step[18] = 32'(r.neutral_input.truncated);
+    m_step[19] = 32'(r.neutral_input.bad_phi);
+    m_step[20] = 32'(r.neutral_cut);
+    m_step[21] = 32'(r.neutral_dropped);
+    m_step[22] = 32'(r.neutral_sent);
   endfunction
 
+  // counters wrap modulo 2^32
   function automatic void model_count();
-    m_count[0]  = saturate(m_count[0], ingest_count.event_in);
-    m_count[1]  = saturate(m_count[1], egress_count.event_out);
-    m_count[2]  = saturate(m_count[2], egress_count.event_dropped);
-    m_count[3]  = saturate(m_count[3], ingest_count.event_overlong);
-    m_count[4]  = saturate(m_count[4], ingest_count.event_truncated);
-    m_count[5]  = saturate(m_count[5], ingest_count.bad_type);
-    m_count[8]  = saturate(m_count[8], ingest_count.charged_in);
-    m_count[9]  = saturate(m_count[9], ingest_count.charged_discard);
-    m_count[10] = saturate(m_count[10], ingest_count.charged_truncated);
-    m_count[11] = saturate(m_count[11], ingest_count.charged_bad_phi);
-    m_count[12] = saturate(m_count[12], egress_count.charged_pileup);
-    m_count[13] = saturate(m_count[13], egress_count.charged_dropped);
-    m_count[14] = saturate(m_count[14], egress_count.charged_sent);
-    m_count[16] = saturate(m_count[16], ingest_count.neutral_in);
-    m_count[17] = saturate(m_count[17], ingest_count.neutral_discard);
-    m_count[18] = saturate(m_count[18], ingest_count.neutral_truncated);
-    m_count[19] = saturate(m_count[19], ingest_count.neutral_bad_phi);
-    m_count[20] = saturate(m_count[20], weight_count.neutral_cut);
-    m_count[21] = saturate(m_count[21], egress_count.neutral_dropped);
-    m_count[22] = saturate(m_count[22], egress_count.neutral_sent);
+    for (int slot = 0; slot < 23; slot++) m_count[slot] = m_count[slot] + m_step[slot];
   endfunction
 
   // the model steps with the core clock; a performed access is seen at the
@@ -412,6 +422,7 @@ module tb_control;
       bit [31:0] rdata;
       bit do_apply;
       bit do_clear;
+      bit do_snapshot;
       bit write_ok;
       bit starting;
       bit start_bank;
@@ -427,6 +438,7 @@ module tb_control;
 
       do_apply = 0;
       do_clear = 0;
+      do_snapshot = 0;
       write_ok = 0;
       if (dut.reg_valid) begin
         write = dut.reg_req.write;
@@ -434,7 +446,7 @@ module tb_control;
         wdata = dut.reg_req.wdata;
         strb  = dut.reg_req.strb;
         model_access(write, addr, wdata, strb, starting, start_bank, err, rdata, do_apply,
-                     do_clear);
+                     do_clear, do_snapshot);
         write_ok = write && !err;
         if (abandoned.active && abandoned.performed == 0 && abandoned.write == write &&
             abandoned.addr == addr && (!write || (abandoned.wdata == wdata &&
@@ -451,9 +463,12 @@ module tb_control;
         end
       end
 
-      // updates of the edge, counters first
+      // updates of the edge, counters first: the snapshot holds the counts from before
+      // the edge, and a clear loses the step due at it
+      if (do_snapshot) m_snapshot = m_count;
       if (do_clear) m_count = '0;
       else model_count();
+      model_steps();
       if (starting && m_pending) begin
         m_active = m_staged;
         m_pending = 0;
@@ -504,7 +519,7 @@ module tb_control;
   bit last_err;
   bit [31:0] last_rdata;
   int last_performed;
-  bit [31:0] force_value;
+  bit [22:0][31:0] preload;
 
   // a transfer that an APB reset cuts off is left to the model as abandoned
   task automatic apb(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
@@ -654,6 +669,45 @@ module tb_control;
     while (event_request) @(posedge clk);
   endtask
 
+  // the candidates of one class in an event: stored ones passed or kept, the rest
+  // pile-up or cut, and the open beats' truncated and illegal-phi ones
+  function automatic void random_class(output input_count_t input_counts,
+                                      output int unsigned rest, output int unsigned passed);
+    int unsigned stored;
+    if ($urandom_range(0, 15) == 0) begin
+      stored = 64;
+      input_counts.truncated = 8'($urandom_range(0, 108));
+      input_counts.bad_phi = 8'(108 - input_counts.truncated);
+    end else begin
+      stored = $urandom_range(0, 64);
+      input_counts.truncated = (stored == 64) ? 8'($urandom_range(0, 20)) : 8'd0;
+      input_counts.bad_phi = 8'($urandom_range(0, 3) == 0 ? $urandom_range(0, 20) : 0);
+    end
+    input_counts.total = 8'(stored + input_counts.truncated + input_counts.bad_phi);
+    passed = $urandom_range(0, stored);
+    rest = stored - passed;
+  endfunction
+
+  function automatic retire_t random_record();
+    retire_t r;
+    int unsigned rest;
+    int unsigned passed;
+    r = '0;
+    r.event_dropped = $urandom_range(0, 3) == 0;
+    r.event_out = !r.event_dropped;
+    r.event_overlong = $urandom_range(0, 7) == 0;
+    random_class(r.charged_input, rest, passed);
+    r.charged_pileup = 7'(rest);
+    if (r.event_dropped) r.charged_dropped = 7'(passed);
+    else r.charged_sent = 7'(passed);
+    random_class(r.neutral_input, rest, passed);
+    r.neutral_cut = 7'(rest);
+    if (r.event_dropped) r.neutral_dropped = 7'(passed);
+    else r.neutral_sent = 7'(passed);
+    r.event_truncated = (r.charged_input.truncated != 0) || (r.neutral_input.truncated != 0);
+    return r;
+  endfunction
+
   // random first beats, statistics and counter steps
   initial begin
     int unsigned since_event;
@@ -664,8 +718,7 @@ module tb_control;
       event_start  <= 1'b0;
       stats_valid  <= 1'b0;
       ingest_count <= '0;
-      weight_count <= '0;
-      egress_count <= '0;
+      retire_valid <= 1'b0;
       since_event++;
       if (event_request || (event_align && dut.u_bridge.u_apb_core.take) || (traffic && rst_n && since_event >= event_gap &&
                             $urandom_range(
@@ -691,11 +744,24 @@ module tb_control;
             stats[r] <= noise[$bits(region_stats_t)-1:0];
           end
         end
-        noise = {$urandom(), $urandom(), $urandom()};
-        ingest_count <= noise[$bits(ingest_count_t)-1:0];
-        weight_count <= noise[95-:$bits(weight_count_t)];
-        noise = {$urandom(), $urandom(), $urandom()};
-        egress_count <= noise[$bits(egress_count_t)-1:0];
+        // two candidates a beat at most, in a discarded beat or of an illegal type
+        if ($urandom_range(0, 2) == 0) begin
+          ingest_count_t beat;
+          beat = '0;
+          for (int w = 0; w < 2; w++) begin
+            case ($urandom_range(0, 3))
+              0: beat.charged_discard++;
+              1: beat.neutral_discard++;
+              2: beat.bad_type++;
+              default: ;
+            endcase
+          end
+          ingest_count <= beat;
+        end
+        if ($urandom_range(0, 7) == 0) begin
+          retire_valid <= 1'b1;
+          retire <= random_record();
+        end
       end
     end
   end

@@ -240,6 +240,7 @@ task automatic test_apply();
   expect_wr(12'h050, 32'd99, 1, "region write while pending");
   expect_wr(AControl, 32'h1, 1, "second apply");
   expect_wr(AControl, 32'h3, 1, "second apply with clear");
+  expect_wr(AControl, 32'h7, 1, "second apply with clear and snapshot");
   expect_rd(AR0Sq, 32'd1234, "staged readback while pending");
   seq = next_seq;
   pulse_event();
@@ -310,47 +311,154 @@ task automatic test_cdf();
   expect_wr(ACdf1 + 12'd16, 32'd512, 0, "write to bank 1 after its last use");
 endtask
 
-task automatic force_count(input int slot, input bit [31:0] value);
-  force_value = value;
-  @(negedge clk);
-  case (slot)
-    0: force dut.u_counters.g_slot[0].g_counter.u_counter.value = force_value;
-    8: force dut.u_counters.g_slot[8].g_counter.u_counter.value = force_value;
-    default: force dut.u_counters.g_slot[22].g_counter.u_counter.value = force_value;
-  endcase
-  @(negedge clk);
-  case (slot)
-    0: release dut.u_counters.g_slot[0].g_counter.u_counter.value;
-    8: release dut.u_counters.g_slot[8].g_counter.u_counter.value;
-    default: release dut.u_counters.g_slot[22].g_counter.u_counter.value;
-  endcase
-  m_count[slot] = value;
+// counter slots and the three balances of the specification
+localparam int SlotEventsIn = 0;
+localparam int SlotEventsOut = 1;
+localparam int SlotEventsDropped = 2;
+localparam int SlotBadType = 5;
+localparam int SlotChIn = 8;
+localparam int SlotChDiscard = 9;
+localparam int SlotChSent = 14;
+localparam int SlotNeIn = 16;
+localparam int SlotNeCut = 20;
+localparam int SlotNeSent = 22;
+
+typedef bit [22:0][31:0] counter_set_t;
+
+task automatic read_counters(output counter_set_t values);
+  values = '0;
+  for (int i = 0; i < 23; i++) begin
+    if (!(i inside {6, 7, 15})) rd(12'h100 + 12'(4 * i), values[i]);
+  end
 endtask
 
+task automatic check_balance(input counter_set_t v, input string what);
+  check(v[0] == v[1] + v[2], $sformatf("%s: EVENTS_IN 0x%08h, out and dropped 0x%08h", what, v[0],
+                                       v[1] + v[2]));
+  check(v[8] == v[9] + v[10] + v[11] + v[12] + v[13] + v[14], $sformatf(
+        "%s: CH_IN 0x%08h does not balance", what, v[8]));
+  check(v[16] == v[17] + v[18] + v[19] + v[20] + v[21] + v[22], $sformatf(
+        "%s: NE_IN 0x%08h does not balance", what, v[16]));
+endtask
+
+// a balanced set near the top, forced into the counter flops for one cycle with the
+// counters' own step checks off, because the jump is no step
+`define LPW_FORCE_COUNTER(slot) \
+  force dut.u_counters.g_slot[slot].g_counter.u_counter.value = preload[slot];
+`define LPW_RELEASE_COUNTER(slot) \
+  release dut.u_counters.g_slot[slot].g_counter.u_counter.value;
+
+task automatic preload_counters();
+  preload = '0;
+  preload[SlotEventsIn] = 32'hFFFF_FFEC;
+  preload[SlotEventsOut] = 32'hFFFF_FFE0;
+  preload[SlotEventsDropped] = 32'h0000_000C;
+  preload[SlotBadType] = 32'hFFFF_FFFE;
+  preload[SlotChIn] = 32'hFFFF_FE00;
+  preload[SlotChDiscard] = 32'h0000_0010;
+  preload[SlotChSent] = 32'hFFFF_FDF0;
+  preload[SlotNeIn] = 32'hFFFF_FF00;
+  preload[SlotNeCut] = 32'h0000_0100;
+  preload[SlotNeSent] = 32'hFFFF_FE00;
+  $assertoff(0, dut.u_counters);
+  @(negedge clk);
+  `LPW_FORCE_COUNTER(0)
+  `LPW_FORCE_COUNTER(1)
+  `LPW_FORCE_COUNTER(2)
+  `LPW_FORCE_COUNTER(5)
+  `LPW_FORCE_COUNTER(8)
+  `LPW_FORCE_COUNTER(9)
+  `LPW_FORCE_COUNTER(14)
+  `LPW_FORCE_COUNTER(16)
+  `LPW_FORCE_COUNTER(20)
+  `LPW_FORCE_COUNTER(22)
+  @(negedge clk);
+  `LPW_RELEASE_COUNTER(0)
+  `LPW_RELEASE_COUNTER(1)
+  `LPW_RELEASE_COUNTER(2)
+  `LPW_RELEASE_COUNTER(5)
+  `LPW_RELEASE_COUNTER(8)
+  `LPW_RELEASE_COUNTER(9)
+  `LPW_RELEASE_COUNTER(14)
+  `LPW_RELEASE_COUNTER(16)
+  `LPW_RELEASE_COUNTER(20)
+  `LPW_RELEASE_COUNTER(22)
+  m_count = preload;
+  @(negedge clk);
+  @(negedge clk);
+  $asserton(0, dut.u_counters);
+endtask
+
+// snapshot in mid-traffic, the registers held until the next one, clear alone, clear
+// and snapshot in one write, and the refused write that changes neither
 task automatic test_counters();
+  counter_set_t first;
+  counter_set_t again;
+  counter_set_t before_clear;
+  counter_set_t after_clear;
   bit [31:0] rdata;
   traffic = 1;
   idle_clk(300);
   for (int i = 0; i < 23; i++) begin
     if (!(i inside {6, 7, 15})) rd(12'h100 + 12'(4 * i), rdata);
   end
-  // clear with steps in the same cycle
-  wr(AControl, 32'h2);
-  check(!last_err, "clear refused");
-  rd(12'h120, rdata);
+
+  expect_wr(AControl, 32'h4, 0, "snapshot");
+  read_counters(first);
+  check_balance(first, "snapshot in traffic");
+  check(first[SlotEventsIn] != 0 && first[SlotBadType] != 0, "snapshot saw no traffic");
+  idle_clk(200);
+  read_counters(again);
+  check(again == first, "counter registers changed without a snapshot");
+
+  expect_wr(AControl, 32'h2, 0, "clear");
+  read_counters(again);
+  check(again == first, "clear changed the counter registers");
+  idle_clk(200);
+  expect_wr(AControl, 32'h6, 0, "clear and snapshot");
+  read_counters(before_clear);
+  check_balance(before_clear, "clear and snapshot");
+  check(before_clear[SlotEventsIn] != 0, "clear and snapshot took the cleared counts");
+  expect_wr(AControl, 32'h4, 0, "snapshot after a clear");
+  read_counters(after_clear);
+  check_balance(after_clear, "snapshot after a clear");
+
+  // an apply refused takes the clear and the snapshot of its write with it
+  expect_wr(AControl, 32'h1, 0, "apply");
+  expect_wr(AControl, 32'h7, 1, "apply, clear and snapshot while pending");
+  read_counters(again);
+  check(again == after_clear, "refused write took a snapshot");
+  expect_wr(AControl, 32'h4, 0, "snapshot while pending");
+  read_counters(again);
+  check_balance(again, "snapshot while pending");
+  check(again[SlotEventsIn] >= after_clear[SlotEventsIn], "refused write cleared the counters");
+  pulse_event();
   traffic = 0;
   idle_clk(4);
-  force_count(0, 32'hFFFF_FFF0);
-  force_count(8, 32'hFFFF_FFF0);
-  force_count(22, 32'hFFFF_FF80);
+endtask
+
+// counters wrap modulo 2^32, and a snapshot taken after the wrap still balances
+task automatic test_wrap();
+  counter_set_t values;
+  traffic = 0;
+  idle_clk(4);
+  expect_wr(AControl, 32'h2, 0, "clear before the preload");
+  idle_clk(4);
+  preload_counters();
+  expect_wr(AControl, 32'h4, 0, "snapshot of the preload");
+  read_counters(values);
+  check_balance(values, "preload");
   traffic = 1;
-  idle_clk(60);
-  expect_rd(12'h100, 32'hFFFF_FFFF, "EVENTS_IN saturated");
-  expect_rd(12'h120, 32'hFFFF_FFFF, "CH_IN saturated");
-  expect_rd(12'h158, 32'hFFFF_FFFF, "NE_SENT saturated");
-  wr(AControl, 32'h2);
-  rd(12'h120, rdata);
-  check(rdata < 32'h1000, "clear of a saturated counter");
+  idle_clk(600);
+  expect_wr(AControl, 32'h4, 0, "snapshot after the wrap");
+  read_counters(values);
+  check_balance(values, "after the wrap");
+  foreach (preload[slot]) begin
+    if (preload[slot] > 32'h8000_0000) begin
+      check(values[slot] < preload[slot], $sformatf("counter %0d did not wrap: 0x%08h", slot,
+                                                    values[slot]));
+    end
+  end
   traffic = 0;
   idle_clk(4);
 endtask
@@ -437,7 +545,7 @@ task automatic test_random(input int count);
       bit [31:0] value;
       value = $urandom();
       if (addr >= 12'h400 && addr < 12'hC00) value = 32'($urandom_range(0, 32768));
-      if (addr == AControl) value = value & 32'h3;
+      if (addr == AControl) value = value & 32'h7;
       apb(1, addr, value, ($urandom_range(0, 7) == 0) ? 4'($urandom()) : 4'hF, err, rdata);
     end else begin
       rd(addr, rdata);
@@ -473,6 +581,7 @@ initial begin
     test_apply();
     test_cdf();
     test_counters();
+    test_wrap();
     test_resets();
     test_random(300);
   end

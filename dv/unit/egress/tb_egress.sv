@@ -18,20 +18,10 @@ module tb_egress
     cand_t [MaxLanes-1:0] neutral_word;
     bit kept;
     bit claimed;
+    bit retired;
     int words;
     int dropped_by_dut;
   } event_t;
-
-  typedef enum int {
-    CountChargedPileup,
-    CountChargedDropped,
-    CountChargedSent,
-    CountNeutralDropped,
-    CountNeutralSent,
-    CountEventOut,
-    CountEventDropped,
-    CountFields
-  } count_e;
 
   logic clk;
   logic rst_n;
@@ -49,7 +39,8 @@ module tb_egress
   logic [BeatWidth-1:0] m_axis_tdata;
   logic m_axis_tlast;
   logic [TuserWidth-1:0] m_axis_tuser;
-  egress_count_t count;
+  logic retire_valid;
+  retire_t retire;
 
   lpw_egress #(
       .LANES(LANES)
@@ -70,7 +61,8 @@ module tb_egress
       .m_axis_tdata(m_axis_tdata),
       .m_axis_tlast(m_axis_tlast),
       .m_axis_tuser(m_axis_tuser),
-      .count(count)
+      .retire_valid(retire_valid),
+      .retire(retire)
   );
 
   int cycle;
@@ -78,8 +70,8 @@ module tb_egress
   event_t events[MaxEvents];
   int event_count;
   int first_live;
-  longint model_count[CountFields];
-  longint dut_count[CountFields];
+  int retire_due;
+  int retire_seen;
 
   // consumer
   int ready_percent;
@@ -99,15 +91,33 @@ module tb_egress
   int overlap_cycles;
   int reset_cycle;
 
+  // counts of the open beats that were not stored, up to two a beat over 86 beats
+  function automatic input_count_t input_counts(int stored);
+    input_count_t counts;
+    int spare;
+    spare = int'(WordsPerBeat * SlotCycles) - stored;
+    counts.truncated = EventCountWidth'((stored == LANES && pick(2) == 0) ? pick(spare + 1) : 0);
+    spare -= int'(counts.truncated);
+    counts.bad_phi = EventCountWidth'((pick(4) == 0) ? pick(spare + 1) : pick(3));
+    counts.total = EventCountWidth'(stored + int'(counts.truncated) + int'(counts.bad_phi));
+    return counts;
+  endfunction
+
   // event contents, mode 0 random, 1 empty, 2 full, 3 sparse
   task automatic add_event(int c0, int mode);
     event_t ev;
     int charged;
+    int neutral;
     ev = '{default: '0};
     ev.c0 = c0;
     for (int i = 0; i < $bits(ctx_t); i += 32) ev.ctx = (ev.ctx << 32) | ctx_t'(rand32());
     ev.ctx.seq = SeqWidth'(event_count);
-    charged = (mode == 2) ? LANES : (mode == 1) ? pick(LANES + 1) : pick(LANES + 1);
+    charged = (mode == 2) ? LANES : pick(LANES + 1);
+    neutral = (mode == 2) ? LANES : pick(LANES + 1);
+    ev.ctx.charged_count = CountWidth'(charged);
+    ev.ctx.neutral_count = CountWidth'(neutral);
+    ev.ctx.charged_input = input_counts(charged);
+    ev.ctx.neutral_input = input_counts(neutral);
     for (int i = 0; i < LANES; i++) begin
       ev.charged_word[i]  = {rand32(), rand32()};
       ev.neutral_word[i]  = {rand32(), rand32()};
@@ -127,6 +137,7 @@ module tb_egress
         end
         default: ev.neutral_keep[i] = 1'(rand32());
       endcase
+      if (i >= neutral) ev.neutral_keep[i] = 1'b0;
     end
     events[event_count] = ev;
     event_count++;
@@ -217,14 +228,59 @@ module tb_egress
     else m_axis_tready <= pick(100) < ready_percent;
   endtask
 
-  task automatic add_dut_counts();
-    dut_count[CountChargedPileup] += count.charged_pileup;
-    dut_count[CountChargedDropped] += count.charged_dropped;
-    dut_count[CountChargedSent] += count.charged_sent;
-    dut_count[CountNeutralDropped] += count.neutral_dropped;
-    dut_count[CountNeutralSent] += count.neutral_sent;
-    dut_count[CountEventOut] += count.event_out;
-    dut_count[CountEventDropped] += count.event_dropped;
+  // every count of an event from the specification: its context's, its claim's, and
+  // the words it passes or keeps
+  function automatic retire_t expected_record(int e);
+    retire_t record;
+    int pileup;
+    int passed;
+    int kept;
+    pileup = 0;
+    passed = 0;
+    kept = 0;
+    for (int i = 0; i < LANES; i++) begin
+      if (events[e].charged_valid[i] && !events[e].charged_word[i].pv) pileup++;
+      if (events[e].charged_valid[i] && events[e].charged_word[i].pv) passed++;
+      if (events[e].neutral_keep[i]) kept++;
+    end
+    record = '0;
+    record.event_out = events[e].kept;
+    record.event_dropped = !events[e].kept;
+    record.event_overlong = events[e].ctx.overlong;
+    record.event_truncated = events[e].ctx.truncated;
+    record.charged_input = events[e].ctx.charged_input;
+    record.charged_pileup = CountWidth'(pileup);
+    record.charged_dropped = CountWidth'(events[e].kept ? 0 : passed);
+    record.charged_sent = CountWidth'(events[e].kept ? passed : 0);
+    record.neutral_input = events[e].ctx.neutral_input;
+    record.neutral_cut = CountWidth'(int'(events[e].ctx.neutral_count) - kept);
+    record.neutral_dropped = CountWidth'(events[e].kept ? 0 : kept);
+    record.neutral_sent = CountWidth'(events[e].kept ? kept : 0);
+    return record;
+  endfunction
+
+  // the record leaves once, at its fixed cycle, for kept and dropped events alike
+  task automatic check_retire();
+    int due;
+    retire_t want;
+    due = -1;
+    for (int e = first_live; e < event_count; e++) begin
+      if (cycle - events[e].c0 == int'(TimeRetire) - 1 && events[e].claimed) due = e;
+    end
+    if (due >= 0) retire_due++;
+    if (retire_valid !== (due >= 0)) begin
+      fail($sformatf("retire_valid %b, expected %b", retire_valid, due >= 0));
+    end else if (due >= 0) begin
+      want = expected_record(due);
+      events[due].retired = 1;
+      events[due].dropped_by_dut = retire.event_dropped;
+      if (retire !== want) begin
+        fail($sformatf("event %0d retire record %h, expected %h", due, retire, want));
+      end else begin
+        retire_seen++;
+        passed++;
+      end
+    end
   endtask
 
   task automatic model_claim(int e, bit release_now);
@@ -233,24 +289,13 @@ module tb_egress
     charged_pass = 0;
     neutral_kept = 0;
     for (int i = 0; i < LANES; i++) begin
-      if (events[e].charged_valid[i] && !events[e].charged_word[i].pv)
-        model_count[CountChargedPileup]++;
       if (events[e].charged_valid[i] && events[e].charged_word[i].pv) charged_pass++;
       if (events[e].neutral_keep[i]) neutral_kept++;
     end
     events[e].claimed = 1;
     events[e].kept = (claimed - (release_now ? 1 : 0)) < 2;
     events[e].words = charged_pass + neutral_kept;
-    if (events[e].kept) begin
-      claimed++;
-      model_count[CountEventOut]++;
-      model_count[CountChargedSent] += charged_pass;
-      model_count[CountNeutralSent] += neutral_kept;
-    end else begin
-      model_count[CountEventDropped]++;
-      model_count[CountChargedDropped] += charged_pass;
-      model_count[CountNeutralDropped] += neutral_kept;
-    end
+    if (events[e].kept) claimed++;
   endtask
 
   // skip dropped events, -1 while the next one has not claimed
@@ -273,7 +318,6 @@ module tb_egress
       if (m_axis_tvalid !== 1'b0) fail("tvalid high in reset");
       return;
     end
-    add_dut_counts();
     handshake   = m_axis_tvalid && m_axis_tready;
     release_now = handshake && m_axis_tlast;
 
@@ -289,10 +333,11 @@ module tb_egress
     held_last = m_axis_tlast;
     held_user = m_axis_tuser;
 
-    // claims of this cycle
+    // claims and retire records of this cycle
     for (int e = first_live; e < event_count; e++) begin
       if (cycle - events[e].c0 == TimeClaim) model_claim(e, release_now);
     end
+    check_retire();
 
     // the event being sent and when its first beat is due
     out_event = current_event();
@@ -340,12 +385,6 @@ module tb_egress
         end
       end
     end
-
-    // which events the unit itself dropped
-    for (int e = first_live; e < event_count; e++) begin
-      if (cycle - events[e].c0 == TimeClaim + 1 && count.event_dropped)
-        events[e].dropped_by_dut = 1;
-    end
   endtask
 
   always @(posedge clk) begin
@@ -366,24 +405,16 @@ module tb_egress
     last_accept = NoCycle;
     held = 0;
     first_live = event_count;
-    for (int i = 0; i < CountFields; i++) begin
-      model_count[i] = 0;
-      dut_count[i]   = 0;
-    end
   endtask
 
+  // every event past its retire cycle left one record
   task automatic check_counts();
-    count_e field;
-    for (int i = 0; i < CountFields; i++) begin
-      field = count_e'(i);
-      if (model_count[i] != dut_count[i]) begin
-        fail($sformatf("counter %s: %0d, expected %0d", field.name(), dut_count[i], model_count[i]
-             ));
-      end else begin
-        passed++;
-      end
-      if (verbose) $display("tb_egress: %s %0d", field.name(), model_count[i]);
+    if (retire_due == 0 || retire_seen != retire_due) begin
+      fail($sformatf("%0d retire records matched, %0d due", retire_seen, retire_due));
+    end else begin
+      passed++;
     end
+    if (verbose) $display("tb_egress: %0d retire records", retire_seen);
   endtask
 
   task automatic run_until(int c);
@@ -441,6 +472,8 @@ module tb_egress
     ready_percent = 100;
     stall_from = 0;
     stall_to = 0;
+    retire_due = 0;
+    retire_seen = 0;
     model_reset();
 
     // reset asserts with an edge so that a random start state is cleared at once

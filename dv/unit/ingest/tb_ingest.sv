@@ -23,26 +23,23 @@ module tb_ingest
     bit overlong;
     int charged;
     int neutral;
+    int charged_in;
+    int charged_truncated;
+    int charged_bad_phi;
+    int neutral_in;
+    int neutral_truncated;
+    int neutral_bad_phi;
     cand_t [MaxLanes-1:0] charged_word;
     logic [MaxLanes-1:0][RegionWidth-1:0] charged_region;
     cand_t [MaxLanes-1:0] neutral_word;
     logic [MaxLanes-1:0][RegionWidth-1:0] neutral_region;
   } event_t;
 
-  // counter totals, in ingest_count_t field order
+  // totals of the per-cycle counts, in ingest_count_t field order
   typedef enum int {
-    CountChargedIn,
-    CountNeutralIn,
     CountChargedDiscard,
     CountNeutralDiscard,
-    CountChargedTruncated,
-    CountNeutralTruncated,
-    CountChargedBadPhi,
-    CountNeutralBadPhi,
     CountBadType,
-    CountEventIn,
-    CountEventOverlong,
-    CountEventTruncated,
     CountFields
   } count_e;
 
@@ -106,6 +103,7 @@ module tb_ingest
   longint dut_count[CountFields];
   bit verbose;
   int tlast85_seen;
+  int max_input;
 
   // specification model pieces
   function automatic int region_of(cand_t word, cfg_t cfg);
@@ -232,6 +230,19 @@ module tb_ingest
     end
   endtask
 
+  // one class with an illegal phi in every word
+  task automatic bad_phi_event(int kind, int beats);
+    cand_t low;
+    cand_t high;
+    for (int b = 0; b < beats; b++) begin
+      low = legal_word(kind);
+      high = legal_word(kind);
+      low.phi = pick(2) ? 11'sd720 : -11'sd721;
+      high.phi = pick(2) ? 11'sd1023 : -11'sd1024;
+      push_beat(low, high, b == beats - 1, 0);
+    end
+  endtask
+
   // closed at cycle 85, then discarded up to tlast
   task automatic overlong_event(int beats, int gap_chance);
     random_event(beats, gap_chance);
@@ -329,19 +340,20 @@ module tb_ingest
       model_count[CountBadType]++;
       return;
     end
-    model_count[(cls==1)?CountChargedIn : CountNeutralIn]++;
     if (discard) begin
       model_count[(cls==1)?CountChargedDiscard : CountNeutralDiscard]++;
       return;
     end
+    if (cls == 1) events[e].charged_in++;
+    else events[e].neutral_in++;
     if (word.phi < -11'sd720 || word.phi > 11'sd719) begin
-      model_count[(cls==1)?CountChargedBadPhi : CountNeutralBadPhi]++;
+      if (cls == 1) events[e].charged_bad_phi++;
+      else events[e].neutral_bad_phi++;
       return;
     end
     if (cls == 1) begin
       if (events[e].charged == LANES) begin
-        model_count[CountChargedTruncated]++;
-        if (!events[e].truncated) model_count[CountEventTruncated]++;
+        events[e].charged_truncated++;
         events[e].truncated = 1;
       end else begin
         events[e].charged_word[events[e].charged]   = word;
@@ -350,8 +362,7 @@ module tb_ingest
       end
     end else begin
       if (events[e].neutral == LANES) begin
-        model_count[CountNeutralTruncated]++;
-        if (!events[e].truncated) model_count[CountEventTruncated]++;
+        events[e].neutral_truncated++;
         events[e].truncated = 1;
       end else begin
         events[e].neutral_word[events[e].neutral]   = word;
@@ -362,18 +373,9 @@ module tb_ingest
   endtask
 
   task automatic add_dut_counts();
-    dut_count[CountChargedIn] += count.charged_in;
-    dut_count[CountNeutralIn] += count.neutral_in;
     dut_count[CountChargedDiscard] += count.charged_discard;
     dut_count[CountNeutralDiscard] += count.neutral_discard;
-    dut_count[CountChargedTruncated] += count.charged_truncated;
-    dut_count[CountNeutralTruncated] += count.neutral_truncated;
-    dut_count[CountChargedBadPhi] += count.charged_bad_phi;
-    dut_count[CountNeutralBadPhi] += count.neutral_bad_phi;
     dut_count[CountBadType] += count.bad_type;
-    dut_count[CountEventIn] += count.event_in;
-    dut_count[CountEventOverlong] += count.event_overlong;
-    dut_count[CountEventTruncated] += count.event_truncated;
   endtask
 
   // expected read side of one cycle
@@ -418,6 +420,24 @@ module tb_ingest
         fail($sformatf("ctx.charged_count %0d, expected %0d", ctx.charged_count, ev.charged));
       if (int'(ctx.neutral_count) != ev.neutral)
         fail($sformatf("ctx.neutral_count %0d, expected %0d", ctx.neutral_count, ev.neutral));
+      if (int'(ctx.charged_input.total) != ev.charged_in ||
+          int'(ctx.charged_input.truncated) != ev.charged_truncated ||
+          int'(ctx.charged_input.bad_phi) != ev.charged_bad_phi) begin
+        fail($sformatf("ctx.charged_input %0d/%0d/%0d, expected %0d/%0d/%0d",
+                       ctx.charged_input.total, ctx.charged_input.truncated,
+                       ctx.charged_input.bad_phi, ev.charged_in, ev.charged_truncated,
+                       ev.charged_bad_phi));
+      end
+      if (int'(ctx.neutral_input.total) != ev.neutral_in ||
+          int'(ctx.neutral_input.truncated) != ev.neutral_truncated ||
+          int'(ctx.neutral_input.bad_phi) != ev.neutral_bad_phi) begin
+        fail($sformatf("ctx.neutral_input %0d/%0d/%0d, expected %0d/%0d/%0d",
+                       ctx.neutral_input.total, ctx.neutral_input.truncated,
+                       ctx.neutral_input.bad_phi, ev.neutral_in, ev.neutral_truncated,
+                       ev.neutral_bad_phi));
+      end
+      if (ev.charged_in > max_input) max_input = ev.charged_in;
+      if (ev.neutral_in > max_input) max_input = ev.neutral_in;
     end
 
     if (expect_target && target_load) begin
@@ -522,7 +542,6 @@ module tb_ingest
         events[event_count].cfg = cfg_next;
         events[event_count].seq = SeqWidth'(model_seq);
         event_count++;
-        model_count[CountEventIn]++;
         model_seq++;
         model_age   = 0;
         model_state = ModelOpen;
@@ -540,7 +559,6 @@ module tb_ingest
       else if (model_state == ModelOpen && model_age == TimeClose) begin
         model_state = ModelDiscard;
         events[event_count-1].overlong = 1;
-        model_count[CountEventOverlong]++;
       end
 
       check_read_side();
@@ -577,6 +595,7 @@ module tb_ingest
     event_count = 0;
     reset_cycle = 0;
     tlast85_seen = 0;
+    max_input = 0;
     model_reset();
 
     // reset asserts with an edge so that a random start state is cleared at once
@@ -607,6 +626,11 @@ module tb_ingest
     class_event(1, LANES / 2 + 8);
     class_event(2, LANES / 2 + 8);
 
+    // the most candidates an event can hold, with tlast at cycle 85
+    class_event(1, SlotCycles);
+    bad_phi_event(2, SlotCycles);
+    overlong_event(SlotCycles + 20, 0);
+
     // forced close with gaps, then discards up to tlast
     overlong_event(60, 60);
     overlong_event(120, 0);
@@ -616,6 +640,9 @@ module tb_ingest
     repeat (200) @(negedge clk);
     check_counts();
     if (tlast85_seen < 2) fail($sformatf("only %0d events with tlast at cycle 85", tlast85_seen));
+    if (max_input != WordsPerBeat * SlotCycles)
+      fail($sformatf("largest class count of an event %0d, expected %0d", max_input,
+                     WordsPerBeat * SlotCycles));
 
     // reset in mid-event, a beat waits on the first cycle after it
     random_event(30, 0);

@@ -30,7 +30,6 @@ module tb_weight;
   logic neutral_valid;
   logic [AlphaGroupWidth-1:0] neutral_group;
   neutral_out_t [AlphaGroupSize-1:0] neutrals;
-  weight_count_t count;
 
   lpw_weight #(
       .LANES(Lanes)
@@ -53,8 +52,7 @@ module tb_weight;
       .claim_ctx(claim_ctx),
       .neutral_valid(neutral_valid),
       .neutral_group(neutral_group),
-      .neutrals(neutrals),
-      .count(count)
+      .neutrals(neutrals)
   );
 
   always #1 clk = ~clk;
@@ -337,9 +335,7 @@ module tb_weight;
     end
     if (rst_n && neutral_valid) begin
       int e;
-      int cuts;
       e = next_event;
-      cuts = 0;
       if (e >= event_count || cycle != events[e].start + TimeWeightOut + next_group
           || neutral_group != AlphaGroupWidth'(next_group)) begin
         fail($sformatf("neutral group %0d of event %0d at cycle %0d wrong", next_group, e, cycle));
@@ -349,7 +345,6 @@ module tb_weight;
           slot = AlphaGroupSize * next_group + k;
           got_weight[slot] = neutrals[k].word.weight;
           got_keep[slot] = neutrals[k].keep;
-          if (events[e].valid[slot] && !events[e].expected[slot].keep) cuts++;
           if (events[e].valid[slot] && neutrals[k].word.weight > WeightOne) begin
             fail($sformatf(
                  "event %0d slot %0d: weight %0h above one", e, slot, neutrals[k].word.weight));
@@ -373,15 +368,6 @@ module tb_weight;
             passed++;
           end
         end
-        if (int'(count.neutral_cut) != cuts) begin
-          fail($sformatf(
-               "event %0d group %0d: %0d cuts counted, %0d expected",
-               e,
-               next_group,
-               count.neutral_cut,
-               cuts
-               ));
-        end
       end
       next_group++;
       if (next_group == Groups) begin
@@ -389,8 +375,6 @@ module tb_weight;
         next_group = 0;
         next_event++;
       end
-    end else if (rst_n && count.neutral_cut != '0) begin
-      fail($sformatf("cuts counted outside a neutral group at cycle %0d", cycle));
     end
   end
 
