@@ -223,3 +223,37 @@ was 0.0078, and every intermediate fits its width.
        beat comes at the later of cycle 213 and the cycle after the previous
        event's last beat.
      - ``tb_egress``, ``mixed`` with stalls
+
+Counters at full rate
+---------------------
+
+A finding on the counters at full rate changed their specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 8 26 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - CF-1
+     - At full rate ``NE_IN`` reaches 2^32 - 1 after about 10 s and sticks
+       there while the counters of each cause go on, so the neutral balance
+       fails. Twenty counters read one at a time over APB while traffic runs
+       never give a consistent set, and a clear during an event splits its
+       counts across the clear (CR-3).
+     - high
+     - Counters wrap modulo 2^32. ``CONTROL.snapshot`` copies every counter
+       into the counter registers at one edge, and a clear with it copies the
+       values from before the clear. Every count of an event is added at one
+       retire edge, a fixed time after its cycle 0, from a record that the
+       egress builds, and a discarded beat's candidates go to ``IN`` and
+       ``DISCARD`` at one edge. A write whose apply is refused takes neither
+       its clear nor its snapshot.
+     - ``tb_control`` (a balanced set preloaded near 2^32 wraps and its
+       snapshots balance, snapshot in traffic, clear and snapshot in one
+       write, refused write), ``tb_egress`` (every retire record),
+       ``tb_ingest`` (per-event counts up to 172 a class), ``make formal``
+       (one retire record a claim, at its fixed cycle)
