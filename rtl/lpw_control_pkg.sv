@@ -74,8 +74,11 @@ package lpw_control_pkg;
   localparam int unsigned SlotNeDropped = 21;
   localparam int unsigned SlotNeSent = 22;
 
-  // slots 6, 7 and 15 hold no counter
+  // slot 6 holds the snapshot number, slots 7 and 15 nothing
+  localparam int unsigned SlotSnapshotSeq = 6;
+  localparam int unsigned SnapshotSeqWidth = 16;
   localparam logic [CounterSlots-1:0] CounterPresent = 23'h7F_7F3F;
+  localparam logic [CounterSlots-1:0] CounterReadable = CounterPresent | (1 << SlotSnapshotSeq);
 
   // table windows
   localparam logic [1:0] WindowCdf0 = 2'b01;

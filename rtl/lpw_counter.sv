@@ -11,12 +11,13 @@ module lpw_counter #(
     output logic [     WIDTH-1:0] snapshot_value
 );
 
-  // wraps at the top, and a clear loses the step of its cycle
+  // A clear restarts from the step of its own edge, so that a clear and a
+  // snapshot in one write neither lose nor repeat that step.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       value <= '0;
     end else if (clear) begin
-      value <= '0;
+      value <= WIDTH'(step);
     end else begin
       value <= value + WIDTH'(step);
     end
@@ -37,7 +38,7 @@ module lpw_counter #(
     else $fatal(1, "lpw_counter: STEP_WIDTH must not exceed WIDTH");
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) clear |=> value == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) clear |=> value == WIDTH'($past(step)));
   assert property (@(posedge clk) disable iff (!rst_n)
       !clear |=> value == $past(value) + WIDTH'($past(step)));
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -20,6 +20,7 @@ module lpw_counters
   logic [CounterSlots-1:0][StepWidth-1:0] step_next;
   logic [CounterSlots-1:0][StepWidth-1:0] step;
   logic [CounterSlots-1:0][CountValueWidth-1:0] value;
+  logic [SnapshotSeqWidth-1:0] snapshot_seq;
 
   // increments by slot, a discarded beat's candidates in IN and DISCARD together
   always_comb begin
@@ -71,6 +72,11 @@ module lpw_counters
           .value(value[slot]),
           .snapshot_value(snapshot_value[slot])
       );
+    end else if (slot == SlotSnapshotSeq) begin : g_snapshot_seq
+      logic unused_step;
+      assign unused_step = ^step[slot];
+      assign value[slot] = '0;
+      assign snapshot_value[slot] = CountValueWidth'(snapshot_seq);
     end else begin : g_empty
       logic unused_step;
       assign unused_step = ^step[slot];
@@ -79,7 +85,19 @@ module lpw_counters
     end
   end
 
+  // snapshot number, so that software can tell whether a snapshot write was performed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snapshot_seq <= '0;
+    end else if (snapshot) begin
+      snapshot_seq <= snapshot_seq + 1'b1;
+    end
+  end
+
 `ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snapshot_seq == $past(snapshot_seq) + SnapshotSeqWidth'($past(snapshot)));
+
   // the sums of an event fit the step
   assert property (@(posedge clk) disable iff (!rst_n)
       retire_valid |-> int'(retire.charged_input.total) + 2 < 2 ** StepWidth &&

@@ -110,7 +110,7 @@ module lpw_regfile
   assign sel_region_stat = in_region &&
       ((region_offset == OffsetStatTotal) || (region_offset == OffsetStatMedian));
   // slots padded to a power of two, so no read passes the end
-  assign counter_present = (2 ** CounterSlotWidth)'(CounterPresent);
+  assign counter_present = (2 ** CounterSlotWidth)'(CounterReadable);
   assign counter_padded = (2 ** CounterSlotWidth * CountValueWidth)'(counter_value);
   assign sel_counter = in_counter && counter_present[counter_slot];
   assign sel_read_only = sel_id || sel_status || sel_apply_event || sel_stat_event ||

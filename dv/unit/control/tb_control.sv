@@ -113,6 +113,7 @@ module tb_control;
   logic [CdfBanks-1:0][CdfEntries-1:0][WeightWidth-1:0] m_bank;
   bit [22:0][31:0] m_count;
   bit [22:0][31:0] m_snapshot;
+  bit [15:0] m_snapshot_seq;
   bit [22:0][31:0] m_step;
   longint m_cycle = 0;
   longint m_last_start[2];
@@ -187,6 +188,7 @@ module tb_control;
     end
     m_count = '0;
     m_snapshot = '0;
+    m_snapshot_seq = '0;
     m_step = '0;
   endfunction
 
@@ -241,7 +243,7 @@ module tb_control;
       else if (sub == 'h18) kind = KStatMedian;
     end else if (a >= 'h100 && a <= 'h158) begin
       index = (a - 'h100) / 4;
-      if (!(a inside {'h118, 'h11C, 'h13C})) kind = KCounter;
+      if (!(a inside {'h11C, 'h13C})) kind = KCounter;
     end else if (a >= 'h400 && a < 'hC00) begin
       kind  = KCdf;
       index = (a >= 'h800);
@@ -464,9 +466,13 @@ module tb_control;
       end
 
       // updates of the edge, counters first: the snapshot holds the counts from before
-      // the edge, and a clear loses the step due at it
-      if (do_snapshot) m_snapshot = m_count;
-      if (do_clear) m_count = '0;
+      // the edge, and a clear restarts from the step due at it
+      if (do_snapshot) begin
+        m_snapshot_seq++;
+        m_snapshot = m_count;
+        m_snapshot[6] = 32'(m_snapshot_seq);
+      end
+      if (do_clear) m_count = m_step;
       else model_count();
       model_steps();
       if (starting && m_pending) begin

@@ -8,10 +8,11 @@ localparam bit [11:0] AWindow = 12'h024;
 localparam bit [11:0] AChiScale = 12'h028;
 localparam bit [11:0] ACdfSelect = 12'h02C;
 localparam bit [11:0] AStatEvent = 12'h030;
+localparam bit [11:0] ASnapshotSeq = 12'h118;
 localparam bit [11:0] ACdf0 = 12'h400;
 localparam bit [11:0] ACdf1 = 12'h800;
 
-localparam bit [11:0] Listed[61] = '{
+localparam bit [11:0] Listed[62] = '{
     12'h000,
     12'h004,
     12'h008,
@@ -59,6 +60,7 @@ localparam bit [11:0] Listed[61] = '{
     12'h10C,
     12'h110,
     12'h114,
+    12'h118,
     12'h120,
     12'h124,
     12'h128,
@@ -83,8 +85,8 @@ localparam bit [11:0] Unlisted[16] = '{
     12'h07C,
     12'h0BC,
     12'h0C0,
+    12'h0F8,
     12'h0FC,
-    12'h118,
     12'h11C,
     12'h13C,
     12'h15C,
@@ -397,13 +399,17 @@ task automatic test_counters();
   counter_set_t before_clear;
   counter_set_t after_clear;
   bit [31:0] rdata;
+  bit [31:0] seq;
   traffic = 1;
   idle_clk(300);
   for (int i = 0; i < 23; i++) begin
     if (!(i inside {6, 7, 15})) rd(12'h100 + 12'(4 * i), rdata);
   end
 
+  rd(ASnapshotSeq, rdata);
+  seq = rdata;
   expect_wr(AControl, 32'h4, 0, "snapshot");
+  expect_rd(ASnapshotSeq, seq + 1, "snapshot number after a snapshot");
   read_counters(first);
   check_balance(first, "snapshot in traffic");
   check(first[SlotEventsIn] != 0 && first[SlotBadType] != 0, "snapshot saw no traffic");
@@ -414,6 +420,7 @@ task automatic test_counters();
   expect_wr(AControl, 32'h2, 0, "clear");
   read_counters(again);
   check(again == first, "clear changed the counter registers");
+  expect_rd(ASnapshotSeq, seq + 1, "snapshot number after a clear");
   idle_clk(200);
   expect_wr(AControl, 32'h6, 0, "clear and snapshot");
   read_counters(before_clear);
@@ -428,6 +435,7 @@ task automatic test_counters();
   expect_wr(AControl, 32'h7, 1, "apply, clear and snapshot while pending");
   read_counters(again);
   check(again == after_clear, "refused write took a snapshot");
+  expect_rd(ASnapshotSeq, seq + 3, "snapshot number after a refused write");
   expect_wr(AControl, 32'h4, 0, "snapshot while pending");
   read_counters(again);
   check_balance(again, "snapshot while pending");
