@@ -257,3 +257,52 @@ A finding on the counters at full rate changed their specification.
        write, refused write), ``tb_egress`` (every retire record),
        ``tb_ingest`` (per-event counts up to 172 a class), ``make formal``
        (one retire record a claim, at its fixed cycle)
+
+The changed plan for the snapshot and the retire edge was reviewed in the same
+way before its RTL, and its four findings changed the Counters section of the
+interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 8 26 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - CF-2
+     - A write with ``clear`` and ``snapshot`` performed at an event's retire
+       edge left that event out of the snapshot and out of the restarted
+       counters, so software lost one event and up to 172 candidates a
+       class.
+     - medium
+     - A clear restarts every counter from the increments of its own edge.
+     - ``tb_control`` (assertion on every clear), ``snapshot``,
+       ``snapshot_random``
+   * - CF-3
+     - Discarded beats and ``BAD_TYPE`` were to count at the edge at which the
+       beat is accepted, which a registered ingest cannot meet, so exact
+       scoring of a snapshot one edge later would fail.
+     - medium
+     - They count at one edge three cycles after the beat is accepted, for
+       open and discarded beats alike.
+     - ``tb_ingest``, ``snapshot``
+   * - CF-4
+     - An APB reset during a clear and snapshot write left software unable to
+       tell whether the write was performed. A retry lost an interval, and no
+       retry counted one twice.
+     - low
+     - ``SNAPSHOT_SEQ`` counts the snapshots performed since the core reset.
+     - ``tb_control`` (snapshot number after snapshots, a clear and a
+       refused write), ``snapshot_apb_reset``
+   * - CF-5
+     - The edge at which the core performs a write is not visible at a port,
+       so a model could not tell whether a retire edge fell before a
+       snapshot, and the specification gave neither the outcome nor that the
+       order is free.
+     - low
+     - The write is performed at one edge between the setup phase and the
+       rising ``pready``, which edge is not specified, and the snapshot equals
+       the counters at that edge.
+     - ``snapshot``, ``snapshot_random``
