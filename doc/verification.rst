@@ -39,7 +39,8 @@ Testbench
    * - consumer (``tb_consumer``)
      - Drives ``m_axis_tready`` from ``+ready``: ``always``,
        ``random:P`` (ready in P percent of cycles) or ``stall:T:L`` (low
-       for L cycles in every T).
+       for L cycles in every T). With ``+beats=FILE`` it writes every beat it
+       takes to FILE.
    * - scoreboard (``tb_scoreboard``)
      - Input rules, drop prediction, output comparison, latency and rate,
        and the weight invariants.
@@ -341,21 +342,35 @@ A single test can be run by hand from the repository root, for example:
    obj_dir/Vtb_top +case=dv/tests/cases/mixed +seed=4 +ready=stall:2000:600
 
 The plusargs are ``+case=DIR``, ``+seed=N``, ``+ready=MODE``,
-``+pclk_ps=N`` and ``+timeout=CYCLES``. The define ``TB_LANES`` sets
-``LANES``. ``TB_NO_PROBES`` leaves out the statistics check at the unit
-output, the only reference into the design. ``TB_NETLIST`` also leaves out
-the ``LANES`` override of ``lpw_top``, so that the testbench runs on a
-synthesized netlist. ``dv/tb/tb.f`` lists the testbench and the checkers
-that are bound into the RTL, and ``dv/tb/bench.f`` the testbench alone, for
-a netlist. The simulator commands of the project are listed in ``tools/``.
+``+pclk_ps=N``, ``+timeout=CYCLES`` and ``+beats=FILE``. The define
+``TB_LANES`` sets ``LANES``. ``TB_NO_PROBES`` leaves out the statistics check
+at the unit output, the only reference into the design. ``TB_NETLIST`` also
+leaves out the ``LANES`` override of ``lpw_top``, so that the testbench runs
+on a synthesized netlist. ``dv/tb/tb.f`` lists the testbench and the checkers
+that are bound into the RTL, and ``dv/tb/bench.f`` the testbench alone, for a
+netlist. The simulator commands of the project are listed in ``tools/``.
 
 Every line of ``dv/tb/tests.txt`` names a test, its case and its seed,
 followed by plusargs. A word ``lanes=N`` among them runs the test on a build
 of ``N`` lanes (``TB_LANES``), which is built once for all the tests that
 name it.
 
-Limits
-------
+Accuracy
+--------
+
+``make accuracy`` measures the accuracy targets on the bit-exact model first
+and then on the RTL. It writes the events of its weighted pt sweep as replay
+cases in ``build/accuracy``, six cases of at least 6,000 neutrals each from
+fixed seeds: pile-up 60, 140 and 200 with the reset cone, and pile-up 140 with
+three other cones. Each case runs through ``tb_top`` with the consumer always
+ready, and ``+beats=FILE`` makes the consumer write every beat it takes.
+Every replay must pass with full scoring. The weighted pt of each input
+neutral is then read from the RTL's output words and compared with the
+float64 model. A neutral that is missing from the output was cut. Both cuts
+are zero in these cases, where only a weighted pt of zero is cut, and such a
+neutral counts as zero. A failed replay, or a beats file that is missing or
+short, fails the target.
+
 
 The cases other than ``lanes16`` are written for 64 lanes and run only on
 that build. No test reaches the wrap of a counter at 2^32.

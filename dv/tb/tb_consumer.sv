@@ -3,9 +3,13 @@
 module tb_consumer
   import tb_pkg::*;
 (
-    input  logic clk,
-    input  logic rst_n,
-    output logic tready
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         tvalid,
+    output logic         tready,
+    input  logic [127:0] tdata,
+    input  logic         tlast,
+    input  logic [ 17:0] tuser
 );
 
   typedef enum int {
@@ -65,11 +69,9 @@ module tb_consumer
     end
   end
 
-  // The consumer has no data port, so taken beats are read from the top level by name.
   always @(posedge clk) begin
-    if (beats_file != 0 && rst_n && tready && tb_top.m_axis_tvalid === 1'b1) begin
-      $fdisplay(beats_file, "%0d %05h %032h", tb_top.m_axis_tlast, tb_top.m_axis_tuser,
-                tb_top.m_axis_tdata);
+    if (beats_file != 0 && rst_n && tready && tvalid === 1'b1) begin
+      $fdisplay(beats_file, "%0d %05h %032h", tlast, tuser, tdata);
     end
   end
 

@@ -81,13 +81,8 @@ module tb_top
     end
   end
 
-  lpw_top
-`ifndef TB_NETLIST
-  #(
-      .LANES(LANES)
-  )
-`endif
-  dut (
+`ifdef TB_NETLIST
+  lpw_top dut (
       .clk(clk),
       .rst_n(rst_n),
       .pclk(pclk),
@@ -112,6 +107,35 @@ module tb_top
       .pready(pready),
       .pslverr(pslverr)
   );
+`else
+  lpw_top #(
+      .LANES(LANES)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pclk(pclk),
+      .presetn(presetn),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata(s_axis_tdata),
+      .s_axis_tlast(s_axis_tlast),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tlast(m_axis_tlast),
+      .m_axis_tuser(m_axis_tuser),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
+  );
+`endif
 
   tb_upstream u_upstream (
       .clk(clk),
@@ -125,7 +149,11 @@ module tb_top
   tb_consumer u_consumer (
       .clk(clk),
       .rst_n(rst_n),
-      .tready(m_axis_tready)
+      .tvalid(m_axis_tvalid),
+      .tready(m_axis_tready),
+      .tdata(m_axis_tdata),
+      .tlast(m_axis_tlast),
+      .tuser(m_axis_tuser)
   );
 
   tb_apb_host u_apb (
@@ -238,7 +266,13 @@ module tb_top
     counts_before(clk_edge, clk_edge, counted);
     check(counted[0] === totals, $sformatf(
           "counter and beat records of the case add up to%s, its totals are%s",
-          counter_text(counted[0]), counter_text(totals)));
+          counter_text(
+              counted[0]
+          ),
+          counter_text(
+              totals
+          )
+          ));
 
     expected = counter_sub(totals, baselines[0]);
     foreach (baselines[b]) if (value == counter_sub(totals, baselines[b])) expected = value;
