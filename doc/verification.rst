@@ -79,26 +79,47 @@ A ``K`` record takes a snapshot or clears the counters while traffic runs,
 where the model cannot give the values. Its mode is ``snap`` (a write of
 ``CONTROL.snapshot``), ``clear`` (``snapshot`` and ``clear`` together),
 ``zero`` (``clear`` alone) or ``hold`` (no write). Every mode but ``zero``
-then reads all 20 counter registers. The record starts its write a given
-number of cycles after the first beat of the event before it, and the event
-after it waits until the write has started, so the write meets that event's
-beats, the retire edges of earlier events and the discarded beats of long
-events.
+then reads all 20 counter registers, and every mode reads ``SNAPSHOT_SEQ``,
+which must equal the number of snapshots performed since the core reset,
+modulo 2^16. The record starts its write a given number of cycles after the
+first beat of the event before it, and the event after it waits until the
+write has started, so the write meets that event's beats, the retire edges of
+earlier events and the discarded beats of long events.
 
 The testbench checks these records against its own count of the counters.
 For every event the model writes a ``C`` record with the counts that land at
 its retire edge (211 cycles after cycle 0, ``RetireCycles`` in ``tb_pkg``),
 as if the event were sent. For every beat with a bad type or discarded
-candidates it writes an ``A`` record with the counts that land at the beat's
-edge. The testbench adds each event's counts at its retire edge, moved to the
-dropped counters when it predicted the drop, and each ``A`` record's counts
-at the edge at which the beat is accepted. The core performs a ``CONTROL``
-write at an edge that the testbench does not know exactly, so the snapshot
-must equal the count before one of the edges from the one before the access
-starts to the one after it completes, less the count removed by the last
-clear. A clear leaves the same uncertainty, so the testbench keeps every count
-that the clear may have removed, and the next snapshot keeps only those that
-fit.
+candidates it writes an ``A`` record with the counts of that beat. The
+testbench adds each event's counts at its retire edge, moved to the dropped
+counters when it predicted the drop, and each ``A`` record's counts 3 cycles
+after the edge at which the beat is accepted (``BeatCountCycles``).
+
+The core performs a ``CONTROL`` write at one ``clk`` edge between the start of
+the access's setup phase and the rise of the ``pready`` that completes it. The
+testbench takes exactly the edges of that interval, one that falls at either
+end included, and the snapshot must equal the count before one of them, less
+the count before the edge of the last clear. A clear leaves the same
+uncertainty, so the testbench keeps every count that the clear may have
+started from, and the next snapshot keeps only those that fit. Because a
+write with both ``snapshot`` and ``clear`` loses and repeats no increment, the
+snapshots taken with a clear and the last snapshot of the test must add up
+exactly to the case's totals when every clear since the core reset came with
+a snapshot.
+
+A ``K`` record of mode ``snap`` or ``clear`` can name an APB reset, as in
+``K clear 120 apb 3 5``. ``presetn`` then asserts on the falling ``pclk`` edge
+after the given number of rising edges (3) from the start of the write's
+setup phase, and is held for the given number of ``pclk`` cycles (5), while
+the traffic goes on. After the reset the host reads ``ID`` until a read is
+performed, under the same bound as after any reset, and then reads
+``SNAPSHOT_SEQ``. One more snapshot than before means that the write was
+performed. Its snapshot is then checked as above, and when the reset
+abandoned the write, the interval ends at the rise of ``pready`` that
+completes the ``SNAPSHOT_SEQ`` read. An unchanged ``SNAPSHOT_SEQ`` means that
+the write was not performed. The counter registers must then still hold the
+last snapshot, and the host writes ``CONTROL`` again as software would. Any
+other value, or a write that completed and is not counted, fails the test.
 
 Checkers
 --------
@@ -154,10 +175,11 @@ Checkers
        ``EVENTS_IN`` against their causes), equals the count at one edge of
        its access, and no counter falls from the previous snapshot unless a
        clear came between. The counter registers keep their values until the
-       next snapshot and read zero after a core reset. At the end every
-       counter equals its ``N`` record corrected for the observed drops and
-       for the clears, and the ``C`` and ``A`` records add up to the ``N``
-       records.
+       next snapshot and read zero after a core reset. ``SNAPSHOT_SEQ``
+       counts the snapshots performed. At the end every counter equals its
+       ``N`` record corrected for the observed drops and for the clears, the
+       snapshots taken with a clear add up with the last one to those totals,
+       and the ``C`` and ``A`` records add up to the ``N`` records.
    * - APB
      - ``pready`` and ``pslverr`` are known in the access phase, and read
        data is known on a performed read. A write with ``pstrb`` of 0111 is
@@ -239,8 +261,8 @@ Tests
    * - regs
      - regs
      - always
-     - Reset values, every refusal cause, staged readback, counter clear.
-       ``pclk`` is 7.1 ns.
+     - Reset values, every refusal cause, staged readback, counter clear and
+       ``SNAPSHOT_SEQ``. ``pclk`` is 7.1 ns.
    * - cfg_last_beat
      - cfg_last_beat
      - always
@@ -263,6 +285,19 @@ Tests
      - random 60 %
      - The same with backpressure and no drops, with ``pclk`` equal to
        ``clk``.
+   * - snapshot_reset
+     - snapshot_reset
+     - random 70 %
+     - An APB reset at 11 phases of a write of ``snapshot`` and ``clear``
+       in traffic, from the setup phase to after the write completes.
+       ``SNAPSHOT_SEQ`` tells the host whether to write again, and the
+       snapshots must add up to the totals. Before that, a core reset
+       returns ``SNAPSHOT_SEQ`` and the counter registers to zero.
+   * - snapshot_reset_fast, snapshot_reset_slow
+     - snapshot_reset
+     - 700 of 1,500 cycles stalled, random 90 %
+     - The same with ``pclk`` equal to ``clk`` and with drops, and with a
+       ``pclk`` of 7.1 ns.
    * - lanes16, lanes16_stall
      - lanes16
      - random 80 %, 400 of 600 cycles stalled
@@ -329,6 +364,15 @@ The testbench prints every cover point with its count as
      - a clear with a snapshot, a clear alone before the last event's retire
        edge, counter registers read again without a snapshot
      - snapshot
+   * - ``snapshot_seq``, ``counter_harvest``
+     - ``SNAPSHOT_SEQ`` read in a ``K`` record, the totals checked as the sum
+       of the snapshots taken with a clear
+     - snapshot, snapshot_reset; ``counter_harvest`` in most tests
+   * - ``snapshot_reset_completed``, ``snapshot_reset_performed``,
+       ``snapshot_reset_lost``
+     - a write of ``snapshot`` and ``clear`` completed before the APB reset,
+       abandoned by it and performed, abandoned and not performed
+     - snapshot_reset
 
 Running
 -------
@@ -371,6 +415,12 @@ are zero in these cases, where only a weighted pt of zero is cut, and such a
 neutral counts as zero. A failed replay, or a beats file that is missing or
 short, fails the target.
 
+Limits
+------
 
 The cases other than ``lanes16`` are written for 64 lanes and run only on
-that build. No test reaches the wrap of a counter at 2^32.
+that build. No test reaches the wrap of a counter at 2^32 or of
+``SNAPSHOT_SEQ`` at 2^16. Which phases of an APB reset leave the write
+performed depends on the latency of the bridge, which the interface
+specification does not fix, so ``snapshot_reset`` sweeps the phases rather
+than aiming at the edge of the core.

@@ -37,6 +37,8 @@ REG_CUTS = 0x10
 REG_STAT_TOTAL = 0x14
 REG_STAT_MEDIAN = 0x18
 ADDR_CDF = (0x400, 0x800)
+ADDR_SNAPSHOT_SEQ = 0x118
+SNAPSHOT_SEQ_MASK = 0xFFFF
 
 COUNTERS = {
     "EVENTS_IN": 0x100,
@@ -198,6 +200,7 @@ class Block:
         self.totals = dict.fromkeys(COUNTERS, 0)
         self.counter_regs = dict.fromkeys(COUNTERS, 0)
         self.counter_regs_known = True
+        self.snapshot_seq = 0
         self.previous_cfg = None
         self.history = [deque() for _ in range(REGIONS)]
         self.bins = [[0] * arith.BINS for _ in range(REGIONS)]
@@ -226,6 +229,7 @@ class Block:
             raise ValueError("unknown snapshot mode " + mode)
         if mode in ("snap", "clear"):
             self.counter_regs_known = False
+            self.snapshot_seq = (self.snapshot_seq + 1) & SNAPSHOT_SEQ_MASK
         if mode in ("clear", "zero"):
             self.counters_known = False
 
@@ -331,7 +335,7 @@ class Block:
     def _kind(self, address):
         if address & 3:
             return None
-        if address in (ADDR_ID, ADDR_STATUS, ADDR_APPLY_EVENT, ADDR_STAT_EVENT):
+        if address in (ADDR_ID, ADDR_STATUS, ADDR_APPLY_EVENT, ADDR_STAT_EVENT, ADDR_SNAPSHOT_SEQ):
             return "ro"
         if address == ADDR_CONTROL:
             return "control"
@@ -363,6 +367,7 @@ class Block:
                 self._require_drained("a counter snapshot")
                 self.counter_regs = dict(self.counters)
                 self.counter_regs_known = self.counters_known
+                self.snapshot_seq = (self.snapshot_seq + 1) & SNAPSHOT_SEQ_MASK
             if clear:
                 self._require_drained("a counter clear")
                 self.counters = dict.fromkeys(COUNTERS, 0)
@@ -403,6 +408,8 @@ class Block:
             return value, 0
         if address == ADDR_APPLY_EVENT:
             return self.apply_seq | int(self.applied) << 16, 0
+        if address == ADDR_SNAPSHOT_SEQ:
+            return self.snapshot_seq, 0
         if kind == "staged":
             return self._staged_read(address), 0
         if address == ADDR_STAT_EVENT or kind == "stat":

@@ -277,6 +277,41 @@ def test_snapshot_and_clear():
     assert block.counters["CH_IN"] == 1
 
 
+def test_snapshot_sequence():
+    block = Block()
+    assert block.apb_read(0x118) == (0, 0)
+    assert block.apb_write(0x118, 1) == 1
+    block.event(ev.pack([make_word(10, 0, 0, 1, 1)]))
+    block.drain()
+    assert block.apb_write(0x004, 4) == 0
+    assert block.apb_write(0x004, 2) == 0
+    assert block.apb_write(0x004, 6) == 0
+    assert block.apb_read(0x118) == (2, 0)
+    assert block.apb_write(0x004, 1) == 0
+    assert block.apb_write(0x004, 5) == 1
+    assert block.apb_read(0x118) == (2, 0)
+    for mode in ("snap", "clear", "zero", "hold"):
+        block.snapshot_in_traffic(mode)
+    assert block.apb_read(0x118) == (4, 0)
+    block.snapshot_seq = 0xFFFF
+    block.snapshot_in_traffic("snap")
+    assert block.apb_read(0x118) == (0, 0)
+    block.snapshot_in_traffic("clear")
+    block.reset_core()
+    assert block.apb_read(0x118) == (0, 0) and block.apb_read(0x100) == (0, 0)
+
+
+def test_apb_reset_records():
+    case = write_cases.Case("snapshot_reset", 14)
+    write_cases.case_snapshot_reset(case)
+    records = [line.split() for line in case.stim if line.startswith("K ")]
+    with_reset = [r for r in records if len(r) == 6]
+    assert len(with_reset) == 11 and all(r[1] == "clear" and r[3] == "apb" for r in with_reset)
+    assert sorted(int(r[4]) for r in with_reset) == [0, 1, 2, 3, 4, 5, 6, 7, 8, 10, 13]
+    assert all(len(r) == 3 for r in records if r not in with_reset)
+    assert case.block.snapshot_seq == len(records) - 2
+
+
 def main():
     tests = [(name, f) for name, f in sorted(globals().items()) if name.startswith("test_")]
     failed = 0

@@ -12,7 +12,8 @@ from lpw_tables import CDF_DEFAULT  # noqa: E402
 from lpw_model import (ADDR_APPLY_EVENT, ADDR_CDF, ADDR_CDF_SELECT, ADDR_CHI_SCALE,  # noqa: E402
                        ADDR_CONTROL, ADDR_ETA_BOUND01, ADDR_ETA_BOUND2, ADDR_ID,
                        ADDR_R0_SQ, ADDR_REGION_BASE, ADDR_REGIONS, ADDR_RMIN_SQ,
-                       ADDR_STAT_EVENT, ADDR_STATUS, ADDR_WINDOW, COUNTERS, DROP_DEPENDENT,
+                       ADDR_SNAPSHOT_SEQ, ADDR_STAT_EVENT, ADDR_STATUS, ADDR_WINDOW, COUNTERS,
+                       DROP_DEPENDENT,
                        REG_CUTS, REG_FALLBACK, REG_HIST, REG_MIN_ENTRIES, REG_RMS_FLOOR,
                        REG_STAT_MEDIAN, REG_STAT_TOTAL, REGION_STRIDE, Block)
 
@@ -97,10 +98,16 @@ class Case:
     def snapshot(self, clear=False):
         return self.write(ADDR_CONTROL, SNAPSHOT | (CLEAR if clear else 0), 0)
 
-    def counters_in_traffic(self, mode, idle=0):
-        """a snapshot, clear or register read that the testbench checks against its own count"""
+    def counters_in_traffic(self, mode, idle=0, apb_reset=None):
+        """a snapshot, clear or register read that the testbench checks against its own count,
+        optionally met by an APB reset (pclk edges into the write, pclk cycles held)"""
         self.block.snapshot_in_traffic(mode)
-        self.stim.append("K %s %d" % (mode, idle))
+        if apb_reset is None:
+            self.stim.append("K %s %d" % (mode, idle))
+        else:
+            if mode not in ("snap", "clear"):
+                raise ValueError("only a snapshot tells whether a reset write was performed")
+            self.stim.append("K %s %d apb %d %d" % (mode, idle, apb_reset[0], apb_reset[1]))
 
     def partial_event(self, words, idle=0):
         event_beats = ev.pack(words)
@@ -455,13 +462,14 @@ def case_regs(case):
             case.read(region_address(region, register))
     for name, address in COUNTERS.items():
         case.read(address, allow_drop_dependent=True)
+    case.read(ADDR_SNAPSHOT_SEQ)
     for j in (0, 1, 2, 31, 128, 254, 255):
         case.read(ADDR_CDF[0] + 4 * j)
         case.read(ADDR_CDF[1] + 4 * j)
 
     case.comment("refused accesses")
-    for address in (0x034, 0x038, 0x03C, 0x05C, 0x07C, 0x09C, 0x0BC, 0x0C0, 0x0FC, 0x118,
-                    0x11C, 0x13C, 0x15C, 0x160, 0x200, 0x3FC, 0xC00, 0xFFC):
+    for address in (0x034, 0x038, 0x03C, 0x05C, 0x07C, 0x09C, 0x0BC, 0x0C0, 0x0FC, 0x11C,
+                    0x13C, 0x15C, 0x160, 0x200, 0x3FC, 0xC00, 0xFFC):
         case.read(address)
         case.write(address, 0xFFFFFFFF)
     for address in (0x001, 0x002, 0x003, 0x012, 0x105, 0x403, 0x802):
@@ -470,7 +478,7 @@ def case_regs(case):
     case.read(ADDR_CONTROL)
     for address in (ADDR_ID, ADDR_STATUS, ADDR_APPLY_EVENT, ADDR_STAT_EVENT,
                     region_address(0, REG_STAT_TOTAL), region_address(3, REG_STAT_MEDIAN),
-                    COUNTERS["EVENTS_IN"], COUNTERS["NE_SENT"]):
+                    COUNTERS["EVENTS_IN"], COUNTERS["NE_SENT"], ADDR_SNAPSHOT_SEQ):
         case.write(address, 0x1)
     for value in (0, 65, 127, 0x80):
         case.write(ADDR_WINDOW, value, expect_err=1)
@@ -545,10 +553,13 @@ def case_regs(case):
     case.read(ADDR_STATUS)
     case.snapshot()
     case.read(COUNTERS["EVENTS_IN"])
+    case.read(ADDR_SNAPSHOT_SEQ)
     case.write(ADDR_CONTROL, CLEAR)
+    case.read(ADDR_SNAPSHOT_SEQ)
     case.snapshot()
     for name, address in COUNTERS.items():
         case.read(address, allow_drop_dependent=True)
+    case.read(ADDR_SNAPSHOT_SEQ)
     case.event(cluster(rng, 5, 5, 2))
 
 
@@ -612,41 +623,47 @@ def case_resets(case):
     case.event(cluster(rng, 30, 30, 10, spread=110))
 
 
-def case_snapshot(case):
+def counter_traffic(case, count):
+    """physics, truncated, overlong and clustered events, with illegal types"""
     rng = case.rng
     lanes = case.block.lanes
+    for _ in range(count):
+        kind = int(rng.integers(0, 5))
+        idle = int(rng.choice([0, 0, 0, 2, 30]))
+        if kind == 0:
+            case.event(ev.physics_event(rng, 200), idle)
+        elif kind == 1:
+            words = ev.uniform_event(rng, lanes + int(rng.integers(1, 8)),
+                                     lanes + int(rng.integers(1, 8)), eta_range=(-300, 300),
+                                     phi_range=(-300, 300))
+            words += ev.illegal_words(rng, 6)
+            order = rng.permutation(len(words))
+            case.event([words[i] for i in order], idle)
+        elif kind == 2:
+            words = ev.uniform_event(rng, int(rng.integers(5, 40)), int(rng.integers(5, 40)),
+                                     eta_range=(-300, 300), phi_range=(-300, 300))
+            words += ev.illegal_words(rng, 4)
+            order = rng.permutation(len(words))
+            beats = ev.overlong_beats(rng, [words[i] for i in order], int(rng.integers(2, 6)))
+            case.event(beats, idle, beats=True)
+        elif kind == 3:
+            case.event(cluster(rng, 30, 30, 10, spread=110), idle)
+        else:
+            case.event(ev.physics_event(rng, 60), idle)
+
+
+def case_snapshot(case):
+    rng = case.rng
 
     def traffic(count):
-        for _ in range(count):
-            kind = int(rng.integers(0, 5))
-            idle = int(rng.choice([0, 0, 0, 2, 30]))
-            if kind == 0:
-                case.event(ev.physics_event(rng, 200), idle)
-            elif kind == 1:
-                words = ev.uniform_event(rng, lanes + int(rng.integers(1, 8)),
-                                         lanes + int(rng.integers(1, 8)), eta_range=(-300, 300),
-                                         phi_range=(-300, 300))
-                words += ev.illegal_words(rng, 6)
-                order = rng.permutation(len(words))
-                case.event([words[i] for i in order], idle)
-            elif kind == 2:
-                words = ev.uniform_event(rng, int(rng.integers(5, 40)), int(rng.integers(5, 40)),
-                                         eta_range=(-300, 300), phi_range=(-300, 300))
-                words += ev.illegal_words(rng, 4)
-                order = rng.permutation(len(words))
-                beats = ev.overlong_beats(rng, [words[i] for i in order],
-                                          int(rng.integers(2, 6)))
-                case.event(beats, idle, beats=True)
-            elif kind == 3:
-                case.event(cluster(rng, 30, 30, 10, spread=110), idle)
-            else:
-                case.event(ev.physics_event(rng, 60), idle)
+        counter_traffic(case, count)
 
     # four events or more between counter records leave the host time to read
     def counters(mode):
         case.counters_in_traffic(mode, int(rng.integers(0, 180)))
 
     case.comment("counter registers read zero until the first snapshot")
+    case.read(ADDR_SNAPSHOT_SEQ)
     traffic(4)
     counters("hold")
     for _ in range(8):
@@ -661,6 +678,7 @@ def case_snapshot(case):
     for name in COUNTERS:
         if name not in DROP_DEPENDENT:
             case.read(COUNTERS[name])
+    case.read(ADDR_SNAPSHOT_SEQ)
     traffic(1)
     case.drain()
     case.write(ADDR_WINDOW, 12)
@@ -668,6 +686,7 @@ def case_snapshot(case):
     case.write(ADDR_CONTROL, APPLY | CLEAR | SNAPSHOT, expect_err=1)
     case.read(COUNTERS["EVENTS_IN"])
     case.read(COUNTERS["NE_IN"])
+    case.read(ADDR_SNAPSHOT_SEQ)
 
     case.comment("clear with snapshot, and clear alone, in traffic")
     for _ in range(3):
@@ -704,6 +723,36 @@ def case_snapshot(case):
         traffic(4)
 
 
+def case_snapshot_reset(case):
+    rng = case.rng
+
+    def idle():
+        return int(rng.integers(0, 180))
+
+    case.comment("a core reset returns the snapshot number and the counter registers to zero")
+    counter_traffic(case, 3)
+    case.counters_in_traffic("snap", idle())
+    counter_traffic(case, 4)
+    case.counters_in_traffic("clear", idle())
+    case.drain()
+    case.read(ADDR_SNAPSHOT_SEQ)
+    case.reset_core(8)
+    case.read(ADDR_SNAPSHOT_SEQ)
+    for address in COUNTERS.values():
+        case.read(address, allow_drop_dependent=True)
+
+    case.comment("an APB reset at each phase of a snapshot and clear write, in traffic")
+    counter_traffic(case, 4)
+    case.counters_in_traffic("snap", idle())
+    for phase in (0, 1, 2, 3, 4, 5, 6, 7, 8, 10, 13):
+        counter_traffic(case, int(rng.integers(3, 6)))
+        case.counters_in_traffic("clear", idle(), apb_reset=(phase, int(rng.integers(2, 7))))
+    counter_traffic(case, 4)
+    case.counters_in_traffic("snap", idle())
+    case.drain()
+    case.read(ADDR_SNAPSHOT_SEQ)
+
+
 def case_lanes16(case):
     rng = case.rng
     for n in range(12):
@@ -732,6 +781,7 @@ CASES = [
     ("resets", 10, case_resets),
     ("lanes16", 11, case_lanes16),
     ("snapshot", 13, case_snapshot),
+    ("snapshot_reset", 14, case_snapshot_reset),
 ]
 
 

@@ -30,10 +30,14 @@ module tb_apb_host
   bit read_err;
   bit abandoned;
   bit refused_by_reset;
+  bit pready_rose;
   longint window_first;
   longint window_last;
+  realtime pready_rise_time;
 
   always @(negedge rst_n) if (busy) core_reset_hit = 1;
+
+  always @(pready) if (pready === 1'b1) pready_rise_time = $realtime;
 
   // the bus is driven a little after the edge, so no sampling races it
   localparam realtime Hold = 0.1;
@@ -54,7 +58,8 @@ module tb_apb_host
     pstrb = write ? strb : 4'(next_random(state));
     pprot = 3'(next_random(state));
     if (record >= 0) apb_started = record + 1;
-    window_first = clk_edge;
+    apb_setup_time = $realtime;
+    window_first   = edge_at_or_after(apb_setup_time);
     @(posedge pclk);
     if (!presetn) begin
       abandoned = 1;
@@ -82,7 +87,10 @@ module tb_apb_host
       end
     end
     refused_by_reset = core_reset_hit || !rst_n;
-    window_last = clk_edge + 1;
+
+    // the core performs the access between the setup phase and the rise of pready
+    pready_rose = !abandoned && pready_rise_time > apb_setup_time;
+    window_last = edge_at_or_before(pready_rose ? pready_rise_time : $realtime);
     #(Hold);
     psel = 1'b0;
     penable = 1'b0;
@@ -111,13 +119,15 @@ module tb_apb_host
       offset = (addr - 12'h040) % 32;
       return offset <= 12'h18;
     end
+    if (addr == AddrSnapshotSeq) return 1;
     if (addr >= 12'h100 && addr <= 12'h158) return is_counter(addr);
     return addr >= 12'h400 && addr < 12'hC00;
   endfunction
 
   function automatic bit addr_read_only(logic [11:0] addr);
     int offset;
-    if (addr == AddrId || addr == AddrStatus || addr == AddrApplyEvent || addr == AddrStatEvent)
+    if (addr == AddrId || addr == AddrStatus || addr == AddrApplyEvent || addr == AddrStatEvent ||
+        addr == AddrSnapshotSeq)
       return 1;
     if (addr >= 12'h040 && addr < 12'h0C0) begin
       offset = (addr - 12'h040) % 32;
@@ -173,7 +183,10 @@ module tb_apb_host
     if (read_err && expect_err && !refused_by_reset)
       cover_refusal(write, stim[i].addr, stim[i].data);
     if (!read_err && write && stim[i].addr == AddrControl && stim[i].data[0]) cover_hit("apply");
-    if (!read_err && write && stim[i].addr == AddrControl && stim[i].data[2]) snapshot_known = 0;
+    if (!read_err && write && stim[i].addr == AddrControl && stim[i].data[2]) begin
+      snapshot_known = 0;
+      snapshots_done++;
+    end
     if (!read_err && write && stim[i].addr == AddrControl && stim[i].data[1]) begin
       cover_hit("counter_clear");
       clear_performed(window_first, window_last);
@@ -339,11 +352,25 @@ module tb_apb_host
     end
   endtask
 
+  task automatic sequence_check(string where);
+    logic [31:0] data;
+    bit err;
+    read(AddrSnapshotSeq, data, err);
+    check(
+        !err && data == 32'(16'(snapshots_done)), $sformatf(
+        "%s: SNAPSHOT_SEQ reads %08h err %0d, expected %04h", where, data, err, 16'(snapshots_done)
+        ));
+    cover_hit("snapshot_seq");
+  endtask
+
   // a CONTROL write of snapshot or clear, or none, then every counter register
-  task automatic counters_access(logic [31:0] control, int record, string where,
+  // and, if asked, SNAPSHOT_SEQ
+  task automatic counters_access(logic [31:0] control, int record, string where, bit with_sequence,
                                  output counter_vec_t value, output bit ok);
     longint first;
     longint last;
+    string  value_text;
+    string  last_text;
     ok = 0;
     value = '0;
     if (record >= 0) apb_started = record + 1;
@@ -353,10 +380,16 @@ module tb_apb_host
       last  = window_last;
       check(!abandoned && !read_err, $sformatf("%s: CONTROL write %0h refused", where, control));
       if (abandoned || read_err) return;
+      check(pready_rose, $sformatf("%s: pready did not rise to complete the CONTROL write", where));
+      if (control[2]) snapshots_done++;
     end
     if (control == ControlClear) begin
       clear_performed(first, last);
       cover_hit("counter_clear");
+      if (with_sequence) begin
+        gap();
+        sequence_check(where);
+      end
       ok = 1;
       return;
     end
@@ -366,21 +399,100 @@ module tb_apb_host
     end
     gap();
     read_counters(value, ok);
+    if (with_sequence) sequence_check(where);
     if (!ok) return;
     if (control == 0) begin
-      check(value == snapshot_last, $sformatf(
-            "%s: counter registers%s changed without a snapshot from%s", where,
-            counter_text(value), counter_text(snapshot_last)));
+      value_text = counter_text(value);
+      last_text  = counter_text(snapshot_last);
+      check(
+          value == snapshot_last, $sformatf(
+          "%s: counter registers%s changed without a snapshot from%s", where, value_text, last_text
+          ));
       cover_hit("counter_hold");
     end else begin
-      snapshot_check(value, first, last, control == (ControlSnapshot | ControlClear), where);
+      snapshot_check(value, first, last, control[1], where);
     end
+  endtask
+
+  // A counter write met by an APB reset. SNAPSHOT_SEQ tells whether it was
+  // performed, and one that was not is written again, as software would.
+  task automatic counter_reset_record(int i);
+    string where;
+    counter_vec_t value;
+    logic [31:0] data;
+    logic [15:0] previous_seq;
+    bit err;
+    bit ok;
+    bit completed;
+    bit performed;
+    longint first;
+    longint last;
+    string value_text;
+    string last_text;
+    string alternative;
+    where = $sformatf("stim line %0d", stim[i].line);
+    previous_seq = 16'(snapshots_done);
+    access (1, AddrControl, stim[i].data, 4'hF, i);
+    first = window_first;
+    last = window_last;
+    completed = !abandoned;
+    if (completed)
+      check(!read_err && pready_rose, $sformatf(
+            "%s: CONTROL write %0h refused or not completed by a rising pready", where, stim[i].data
+            ));
+
+    wait (reset_state.exists(i) && reset_state[i] >= 2);
+    probe(0, reset_release_time);
+    gap();
+    read(AddrSnapshotSeq, data, err);
+
+    // an abandoned write is performed before the core answers the next access, if at all
+    if (!completed) last = window_last;
+    performed   = !err && data == 32'(previous_seq + 16'd1);
+    alternative = completed ? "" : $sformatf(" or %04h", previous_seq);
+    check(performed || (!completed && !err && data == 32'(previous_seq)), $sformatf(
+          "%s: SNAPSHOT_SEQ reads %08h err %0d after the APB reset, expected %04h%s",
+          where,
+          data,
+          err,
+          previous_seq + 16'd1,
+          alternative
+          ));
+    if (!completed) cover_hit("apb_reset_in_flight");
+    if (completed) cover_hit("snapshot_reset_completed");
+    else if (performed) cover_hit("snapshot_reset_performed");
+    else cover_hit("snapshot_reset_lost");
+
+    if (performed) begin
+      snapshots_done++;
+      gap();
+      read_counters(value, ok);
+      if (ok) snapshot_check(value, first, last, stim[i].data[1], where);
+    end else begin
+      if (snapshot_known) begin
+        gap();
+        read_counters(value, ok);
+        value_text = counter_text(value);
+        last_text  = counter_text(snapshot_last);
+        if (ok)
+          check(value == snapshot_last, $sformatf(
+                "%s: counter registers%s changed by a write that was not performed, from%s",
+                where,
+                value_text,
+                last_text
+                ));
+      end
+      gap();
+      counters_access(stim[i].data, -1, where, 1, value, ok);
+    end
+    reset_state[i] = 3;
   endtask
 
   task automatic counter_record(int i);
     counter_vec_t value;
     bit ok;
-    counters_access(stim[i].data, i, $sformatf("stim line %0d", stim[i].line), value, ok);
+    if (stim[i].cycles > 0) counter_reset_record(i);
+    else counters_access(stim[i].data, i, $sformatf("stim line %0d", stim[i].line), 1, value, ok);
   endtask
 
   // a write with partial strobes must be refused and change nothing

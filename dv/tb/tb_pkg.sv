@@ -24,6 +24,7 @@ package tb_pkg;
     bit last;
     logic [127:0] beat;
     int cycles;
+    int phase;
     int epoch;
     int line;
   } stim_rec_t;
@@ -74,6 +75,7 @@ package tb_pkg;
   localparam logic [11:0] AddrRegionStride = 12'h020;
   localparam logic [11:0] AddrStatTotal = 12'h054;
   localparam logic [11:0] AddrStatMedian = 12'h058;
+  localparam logic [11:0] AddrSnapshotSeq = 12'h118;
   localparam logic [11:0] AddrCdf0 = 12'h400;
   localparam logic [11:0] AddrCdf1 = 12'h800;
   localparam logic [31:0] IdValue = 32'h4C50_0100;
@@ -145,6 +147,7 @@ package tb_pkg;
   localparam int ClaimCycles = 191;
   localparam int FirstOutCycles = 213;
   localparam int RetireCycles = 211;
+  localparam int BeatCountCycles = 3;
   localparam int StatCycles = 190;
   localparam int ReadyBoundPclk = 16;
   localparam int ReadyBoundClk = 16;
@@ -191,12 +194,18 @@ package tb_pkg;
 
   // counter increments since the last core reset, at their clk edges
   longint clk_edge;
+  realtime clk_edge_time;
+  longint clk_period_ps;
+  realtime apb_setup_time;
   longint last_event_edge;
   increment_t increments[$];
   counter_vec_t baselines[$];
   counter_vec_t snapshot_last;
   bit snapshot_known;
   bit snapshot_ordered;
+  int snapshots_done;
+  counter_vec_t harvested;
+  bit harvest_known;
 
   // results
   int checks_passed;
@@ -295,6 +304,7 @@ package tb_pkg;
     string line;
     string token;
     string which;
+    string reset_word;
     int line_number;
     int epoch;
     int last_upstream;
@@ -330,6 +340,7 @@ package tb_pkg;
           last: 0,
           beat: 0,
           cycles: 0,
+          phase: 0,
           epoch: epoch,
           line: line_number
       };
@@ -357,7 +368,12 @@ package tb_pkg;
         end
         "K": begin
           rec.kind = RecCounters;
-          items = $sscanf(line, "%s %s %d", token, which, rec.idle) - 2;
+          reset_word = "";
+          items = $sscanf(line, "%s %s %d %s %d %d", token, which, rec.idle, reset_word, rec.phase,
+                          rec.cycles);
+          if (items == 3) items = 1;
+          else if (items == 6 && reset_word == "apb" && rec.cycles > 0) items = 1;
+          else items = 0;
           case (which)
             "snap": rec.data = ControlSnapshot;
             "clear": rec.data = ControlSnapshot | ControlClear;
@@ -365,6 +381,9 @@ package tb_pkg;
             "hold": rec.data = 0;
             default: items = 0;
           endcase
+
+          // only a snapshot numbers the write that a reset meets
+          if (rec.cycles > 0 && !rec.data[2]) items = 0;
         end
         "X": begin
           items = $sscanf(line, "%s %s %d", token, which, rec.cycles) - 2;
@@ -523,7 +542,13 @@ package tb_pkg;
         end
         "A": begin
           items = $sscanf(
-              line, "%s %d %d %d %d %d", token, out.seq, beat_number, accepted[0], accepted[1],
+              line,
+              "%s %d %d %d %d %d",
+              token,
+              out.seq,
+              beat_number,
+              accepted[0],
+              accepted[1],
               accepted[2]
           ) - 5;
           if (items == 1) begin
@@ -622,7 +647,30 @@ package tb_pkg;
     snapshot_last = '0;
     snapshot_known = 1;
     snapshot_ordered = 1;
+    snapshots_done = 0;
+    harvested = '0;
+    harvest_known = 1;
     last_event_edge = -RetireCycles - 1;
+  endfunction
+
+  function automatic longint floor_div(longint dividend, longint divisor);
+    longint quotient;
+    quotient = dividend / divisor;
+    if (dividend % divisor != 0 && dividend < 0) quotient--;
+    return quotient;
+  endfunction
+
+  // clk edges are evenly spaced, so the edge number of any time follows from the last edge seen
+  function automatic longint edge_at_or_after(realtime at);
+    longint offset;
+    offset = longint'((at - clk_edge_time) * 1000.0);
+    return clk_edge - floor_div(-offset, clk_period_ps);
+  endfunction
+
+  function automatic longint edge_at_or_before(realtime at);
+    longint offset;
+    offset = longint'((at - clk_edge_time) * 1000.0);
+    return clk_edge + floor_div(offset, clk_period_ps);
   endfunction
 
   function automatic void add_increment(longint at, counter_vec_t delta);
@@ -634,14 +682,12 @@ package tb_pkg;
     counter_vec_t running;
     running = '0;
     sums.delete();
-    foreach (increments[i]) if (increments[i].at < first) running = counter_add(
-        running, increments[i].delta
-    );
+    foreach (increments[i])
+    if (increments[i].at < first) running = counter_add(running, increments[i].delta);
     for (longint at = first; at <= last + 1; at++) begin
       sums.push_back(running);
-      foreach (increments[i]) if (increments[i].at == at) running = counter_add(
-          running, increments[i].delta
-      );
+      foreach (increments[i])
+      if (increments[i].at == at) running = counter_add(running, increments[i].delta);
     end
   endfunction
 
@@ -670,49 +716,63 @@ package tb_pkg;
   endfunction
 
   // A snapshot performed at an edge from first to last must hold the increments
-  // made before that edge, less the increments cleared before it.
+  // made before that edge, less those made before the last clear. A clear in the
+  // same write restarts the counters from that edge.
   function automatic void snapshot_check(counter_vec_t value, longint first, longint last,
                                          bit clear, string where);
     counter_vec_t sums[$];
     counter_vec_t matched[$];
     counter_vec_t cleared[$];
+    string value_text;
+    string start_text;
     counts_before(first, last, sums);
     for (int e = 0; e + 1 < sums.size(); e++) begin
       foreach (baselines[b]) begin
         if (value != counter_sub(sums[e], baselines[b])) continue;
         add_unique(matched, baselines[b]);
-        if (clear) add_unique(cleared, sums[e+1]);
+        if (clear) add_unique(cleared, sums[e]);
       end
     end
+    value_text = counter_text(value);
+    start_text = counter_text(counter_sub(sums[0], baselines[0]));
     check(matched.size() > 0, $sformatf(
-          "%s: snapshot%s is no count of edges %0d to %0d, which start at%s", where,
-          counter_text(value), first, last, counter_text(counter_sub(sums[0], baselines[0]))));
-    check(counters_balance(value), $sformatf("%s: snapshot%s does not balance", where,
-                                             counter_text(value)));
+          "%s: snapshot%s is no count of edges %0d to %0d, which start at%s",
+          where,
+          value_text,
+          first,
+          last,
+          start_text
+          ));
+    check(counters_balance(value), $sformatf("%s: snapshot%s does not balance", where, value_text));
     cover_hit("counter_balance");
     if (snapshot_ordered)
       for (int c = 0; c < Counters; c++)
-        check(value[c] - snapshot_last[c] < 32'h8000_0000, $sformatf(
-              "%s: counter %s falls from %0d to %0d", where, CounterName[c], snapshot_last[c],
-              value[c]));
+      check(
+          value[c] - snapshot_last[c] < 32'h8000_0000, $sformatf(
+          "%s: counter %s falls from %0d to %0d", where, CounterName[c], snapshot_last[c], value[c]
+          ));
     if (matched.size() > 0) baselines = matched;
     if (clear && cleared.size() > 0) baselines = cleared;
     if (sums[0] != sums[sums.size()-1]) cover_hit("snapshot_increment_in_window");
     if (last_event_edge + RetireCycles >= first) cover_hit("snapshot_in_traffic");
-    if (clear) cover_hit("snapshot_clear");
+    if (clear) begin
+      harvested = counter_add(harvested, value);
+      cover_hit("snapshot_clear");
+    end
     cover_hit("snapshot");
     snapshot_last = value;
     snapshot_known = 1;
     snapshot_ordered = !clear;
   endfunction
 
-  // a clear without a snapshot leaves the counters at one of the window's edges
+  // a clear without a snapshot restarts the counters at one of the window's edges
   function automatic void clear_performed(longint first, longint last);
     counter_vec_t sums[$];
     counts_before(first, last, sums);
     baselines.delete();
-    for (int e = 1; e < sums.size(); e++) add_unique(baselines, sums[e]);
+    for (int e = 0; e + 1 < sums.size(); e++) add_unique(baselines, sums[e]);
     snapshot_ordered = 0;
+    harvest_known = 0;
     if (last_event_edge + RetireCycles >= first) cover_hit("clear_in_traffic");
   endfunction
 

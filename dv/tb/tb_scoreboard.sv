@@ -187,6 +187,7 @@ module tb_scoreboard
     int index;
     int seq;
     longint cycle;
+    longint beat_counts;
     index = next_stim_beat(beat_index);
     if (index < 0) begin
       fail("beat accepted beyond the end of the stimulus");
@@ -205,11 +206,12 @@ module tb_scoreboard
       beat_index = index + 1;
     end
 
-    // discards and bad types count at the edge of their beat
+    // discards and bad types count a fixed number of cycles after their beat
     beat_in_event = in_state == InWaitFirst ? 0 : beat_in_event + 1;
     seq = in_state == InWaitFirst ? event_count : event_count - 1;
-    if (accept_exp.exists(beat_key(epoch_now, seq, beat_in_event)))
-      add_increment(edge_count, accept_exp[beat_key(epoch_now, seq, beat_in_event)]);
+    beat_counts = beat_key(epoch_now, seq, beat_in_event);
+    if (accept_exp.exists(beat_counts))
+      add_increment(edge_count + BeatCountCycles, accept_exp[beat_counts]);
 
     case (in_state)
       InWaitFirst: begin
@@ -276,7 +278,7 @@ module tb_scoreboard
         counts[CounterEventsDropped] += counts[CounterEventsOut];
         counts[CounterChargedDropped] += counts[CounterChargedSent];
         counts[CounterNeutralDropped] += counts[CounterNeutralSent];
-        counts[CounterEventsOut] = 0;
+        counts[CounterEventsOut]   = 0;
         counts[CounterChargedSent] = 0;
         counts[CounterNeutralSent] = 0;
       end
@@ -495,6 +497,7 @@ module tb_scoreboard
   always @(posedge clk) begin
     edge_count <= edge_count + 1;
     clk_edge = edge_count;
+    clk_edge_time = $realtime;
     if (!rst_n) begin
       if (!in_reset && started) begin
         epoch_now++;

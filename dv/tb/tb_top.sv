@@ -73,6 +73,7 @@ module tb_top
     high = (pclk_ps / 2) / 1000.0;
     low = (pclk_ps - pclk_ps / 2) / 1000.0;
     clk_period_ns = ClkHigh + ClkLow;
+    clk_period_ps = longint'(clk_period_ns * 1000.0);
     pclk_period_ns = pclk_ps / 1000.0;
     #((next_random(state) % pclk_ps) / 1000.0);
     forever begin
@@ -189,11 +190,38 @@ module tb_top
       .m_tuser(m_axis_tuser)
   );
 
+  // an APB reset a given number of pclk edges into the counter write of record i
+  task automatic counter_write_reset(int i);
+    wait (apb_started > i);
+    check($realtime == apb_setup_time, $sformatf(
+          "stim line %0d: APB reset counted from %0.3f ns, the write started at %0.3f ns",
+          stim[i].line,
+          $realtime,
+          apb_setup_time
+          ));
+    repeat (stim[i].phase) @(posedge pclk);
+    @(negedge pclk);
+    presetn = 1'b0;
+    reset_state[i] = 1;
+    cover_hit("apb_reset");
+    repeat (stim[i].cycles) @(posedge pclk);
+    @(negedge pclk);
+    presetn = 1'b1;
+    reset_release_time = $realtime;
+    reset_state[i] = 2;
+  endtask
+
   // resets of the stimulus, once every earlier record has started
   task automatic reset_records();
     int last_reset;
     last_reset = -1;
     for (int i = 0; i < stim.size(); i++) begin
+      if (stim[i].kind == RecCounters && stim[i].cycles > 0) begin
+        if (last_reset >= 0) wait (reset_state[last_reset] >= 3);
+        counter_write_reset(i);
+        last_reset = i;
+        continue;
+      end
       if (stim[i].kind != RecResetCore && stim[i].kind != RecResetApb) continue;
       wait (upstream_done > prev_upstream[i]);
       wait (apb_started > prev_apb[i]);
@@ -232,6 +260,8 @@ module tb_top
     counter_vec_t totals;
     counter_vec_t counted[$];
     counter_vec_t expected;
+    string counted_text;
+    string totals_text;
     longint drop_events;
     longint drop_charged;
     longint drop_neutral;
@@ -261,17 +291,15 @@ module tb_top
     totals[CounterNeutralDropped] += 32'(drop_neutral);
 
     @(negedge pclk);
-    u_apb.counters_access(ControlSnapshot, -1, "end of test", value, ok);
+    u_apb.counters_access(ControlSnapshot, -1, "end of test", 0, value, ok);
     if (!ok) return;
     counts_before(clk_edge, clk_edge, counted);
+    counted_text = counter_text(counted[0]);
+    totals_text  = counter_text(totals);
     check(counted[0] === totals, $sformatf(
           "counter and beat records of the case add up to%s, its totals are%s",
-          counter_text(
-              counted[0]
-          ),
-          counter_text(
-              totals
-          )
+          counted_text,
+          totals_text
           ));
 
     expected = counter_sub(totals, baselines[0]);
@@ -279,6 +307,17 @@ module tb_top
     for (int c = 0; c < Counters; c++)
       check(value[c] === expected[c], $sformatf(
             "counter %s reads %08h, expected %08h", CounterName[c], value[c], expected[c]));
+
+    // what software reads and restarts, added up, must give the totals
+    if (harvest_known) begin
+      counted_text = counter_text(counter_add(harvested, value));
+      check(counter_add(harvested, value) === totals, $sformatf(
+            "snapshots taken with a clear and the last snapshot add up to%s, expected%s",
+            counted_text,
+            totals_text
+            ));
+      cover_hit("counter_harvest");
+    end
   endtask
 
   task automatic summary();
@@ -366,7 +405,12 @@ module tb_top
         "snapshot_in_traffic",
         "snapshot_increment_in_window",
         "snapshot_clear",
-        "clear_in_traffic"
+        "clear_in_traffic",
+        "counter_harvest",
+        "snapshot_seq",
+        "snapshot_reset_completed",
+        "snapshot_reset_performed",
+        "snapshot_reset_lost"
     };
     foreach (names[i]) cover_declare(names[i]);
 
