@@ -295,7 +295,7 @@ interface specification.
      - low
      - ``SNAPSHOT_SEQ`` counts the snapshots performed since the core reset.
      - ``tb_control`` (snapshot number after snapshots, a clear and a
-       refused write), ``snapshot_apb_reset``
+       refused write), ``snapshot_reset``, ``snapshot_reset_fast``, ``snapshot_reset_slow``
    * - CF-5
      - The edge at which the core performs a write is not visible at a port,
        so a model could not tell whether a retire edge fell before a
