@@ -311,12 +311,14 @@ module lpw_egress
       read_pointer <= 1'b0;
       read_beat <= '0;
       m_axis_tvalid <= 1'b0;
+      m_axis_tlast <= 1'b0;
     end else begin
       if (ready_run && ready_count == ReadyWidth'(ReadyDelay)) begin
         readable[ready_slot] <= 1'b1;
       end
       if (read_now) begin
         m_axis_tvalid <= 1'b1;
+        m_axis_tlast <= read_final;
         if (read_final) begin
           readable[read_pointer] <= 1'b0;
           read_pointer <= !read_pointer;
@@ -333,7 +335,6 @@ module lpw_egress
   always_ff @(posedge clk) begin
     if (read_now) begin
       m_axis_tdata <= {read_high, read_low};
-      m_axis_tlast <= read_final;
       m_axis_tuser <= slot_user[read_pointer];
     end
   end
