@@ -41,9 +41,9 @@ module lpw_stats_arith
   localparam int unsigned SquareQWidth = 2 * QWidth;
   // the count below the median bin is under half of the largest total
   localparam int unsigned LeftWidth = HistCountWidth - 2;
-  localparam int unsigned B1Width = SumWidth1;
-  localparam int unsigned B1Half = B1Width / 2;
-  localparam int unsigned QqHalf = QWidth;
+  localparam int unsigned Moment1Width = SumWidth1;
+  localparam int unsigned Moment1LowWidth = Moment1Width / 2;
+  localparam int unsigned QSquareLowWidth = QWidth;
   localparam int unsigned GainDigitBits = 6;
   localparam int unsigned GainDigits = (NormTop + GainDigitBits) / GainDigitBits;
   localparam int unsigned GainLowWidth = RecipWidth + 3 * GainDigitBits;
@@ -286,17 +286,18 @@ module lpw_stats_arith
     end
   end
 
-  // median and N. with B1 = 2 C1 - A0 and B2 = 8 (C2 - C1) + A0, the moments
-  // about the median bin, N = B2 2^20 + q B1 2^12 + q^2 A0 4 exactly.
-  logic [B1Width-1:0] left_b1;
-  logic [SumWidth2-1:0] left_b21;
-  logic [SumWidth2:0] left_b2;
+  // median and N. with moment1 = 2 left_sum1 - A0 and moment2 = 8 (left_sum2 -
+  // left_sum1) + A0, the moments about the median bin, N = moment2 2^20 +
+  // q moment1 2^12 + q^2 A0 4 exactly.
+  logic [Moment1Width-1:0] moment1;
+  logic [SumWidth2-1:0] sum_difference;
+  logic [SumWidth2:0] moment2;
   logic [SquareQWidth-1:0] q_square;
-  logic [QWidth+B1Half-1:0] q_b1_low;
-  logic [QWidth+B1Width-B1Half-1:0] q_b1_high;
-  logic [QWidth+B1Width-1:0] q_b1;
-  logic [QqHalf+LeftWidth-1:0] q_square_a0_low;
-  logic [SquareQWidth-QqHalf+LeftWidth-1:0] q_square_a0_high;
+  logic [QWidth+Moment1LowWidth-1:0] q_moment1_low;
+  logic [QWidth+Moment1Width-Moment1LowWidth-1:0] q_moment1_high;
+  logic [QWidth+Moment1Width-1:0] q_moment1;
+  logic [QSquareLowWidth+LeftWidth-1:0] q_square_a0_low;
+  logic [SquareQWidth-QSquareLowWidth+LeftWidth-1:0] q_square_a0_high;
   logic [SquareQWidth+LeftWidth-1:0] q_square_a0;
   logic [LeftWidth-1:0] a0_copy;
   logic [WideWidth-3:0] partial_n;
@@ -307,36 +308,37 @@ module lpw_stats_arith
   always_ff @(posedge clk) begin
     // a copy of A0 for the last products keeps the load on A0 down
     if (measured_now[StepQ]) begin
-      left_b1 <= B1Width'({left_sum1, 1'b0} - (SumWidth1 + 1)'(a0));
+      moment1 <= Moment1Width'({left_sum1, 1'b0} - (SumWidth1 + 1)'(a0));
       a0_copy <= a0;
     end
     if (measured_now[StepSquareQ]) begin
       q_square <= q * q;
-      q_b1_low <= q * left_b1[B1Half-1:0];
-      q_b1_high <= q * left_b1[B1Width-1:B1Half];
+      q_moment1_low <= q * moment1[Moment1LowWidth-1:0];
+      q_moment1_high <= q * moment1[Moment1Width-1:Moment1LowWidth];
       median_fraction <= (($bits(
           median_fraction
       ))'({median_bin, 10'b0}) + ($bits(
           median_fraction
       ))'(q)) << region_cfg.width_shift;
-      left_b21 <= left_sum2 - SumWidth2'(left_sum1);
+      sum_difference <= left_sum2 - SumWidth2'(left_sum1);
     end
     if (measured_now[StepProductQ]) begin
-      q_square_a0_low <= q_square[QqHalf-1:0] * a0_copy;
-      q_square_a0_high <= q_square[SquareQWidth-1:QqHalf] * a0_copy;
-      q_b1 <= ($bits(q_b1))'(q_b1_low) + {q_b1_high, B1Half'(0)};
+      q_square_a0_low <= q_square[QSquareLowWidth-1:0] * a0_copy;
+      q_square_a0_high <= q_square[SquareQWidth-1:QSquareLowWidth] * a0_copy;
+      q_moment1 <= ($bits(q_moment1))'(q_moment1_low) + {q_moment1_high, Moment1LowWidth'(0)};
       median_rounded <= ($bits(median_rounded))'((median_fraction + 25'd512) >> MedianFracBits);
-      left_b2 <= (SumWidth2 + 1)'({left_b21, 3'b0} + (SumWidth2 + 3)'(a0));
+      moment2 <= (SumWidth2 + 1)'({sum_difference, 3'b0} + (SumWidth2 + 3)'(a0));
     end
     if (measured_now[StepSumQ]) begin
-      q_square_a0 <= ($bits(q_square_a0))'(q_square_a0_low) + {q_square_a0_high, QqHalf'(0)};
+      q_square_a0 <= (SquareQWidth + LeftWidth)'(q_square_a0_low) +
+          {q_square_a0_high, QSquareLowWidth'(0)};
       median_measured <= MedianWidth'(region_cfg.offset) + $signed(MedianWidth'(median_rounded));
     end
     if (measured_now[StepPartialN]) begin
-      partial_n <= (WideWidth - 2)'({q_b1, 10'b0}) + (WideWidth - 2)'(q_square_a0);
+      partial_n <= (WideWidth - 2)'({q_moment1, 10'b0}) + (WideWidth - 2)'(q_square_a0);
     end
     if (measured_now[StepN]) begin
-      n_value <= WideWidth'({left_b2, 20'b0}) + {partial_n, 2'b0};
+      n_value <= WideWidth'({moment2, 20'b0}) + {partial_n, 2'b0};
     end
   end
 
