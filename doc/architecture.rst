@@ -84,7 +84,7 @@ Schedule
      - done 152
    * - scan, eight bins a cycle, four regions in parallel, results latched
      - 16 + 5
-     - median bin and left count 172, left sums 174 and 177
+     - median bin and left count 172, left sums 174 and 179
    * - median fraction, moments, floor, reciprocal, gain, output register
      - 18
      - results 190
@@ -242,11 +242,17 @@ cycle at the fill and read for the subtraction, never in the same cycle. The
 subtraction reads one history word of eight entries a cycle from cycle 177 of
 the previous event and goes through the fill's bin update, so it is done by
 187. It follows the previous event's window and counts, and a restart found at
-the token clears the region before the fill. The scan reads eight bins a cycle
-from bin 0, finds the median bin, and keeps the running count and two running
-sums of it, which give ``A0`` and the moments about the median bin without
-multipliers. Its results are latched, and a pipeline forms the median, ``N``,
-the floor test and the gain.
+the token clears the region before the fill. A fill group and a history word
+pass through the same entry register, and each region has its own copy of it
+with the entries of other regions masked off, so each histogram takes its
+update from flops. The scan reads eight bins a cycle from bin 0, finds the
+median bin, and keeps the running count and two running sums of it, which give
+``A0`` and the moments about the median bin without multipliers. The second
+running sum is needed only at the last bin below half, so its carry and prefix
+there are kept and added over two stages. Its results are latched, and a
+pipeline forms the median, ``N``, the floor test and the gain. Every product in
+that pipeline is 8 by 8 and summed in the stages after it, and the reciprocal
+table reads its index from a register.
 
 Weight
 ~~~~~~

@@ -183,28 +183,6 @@ module lpw_pu_stats
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (fill_valid) begin
-      entry_group <= fill_group;
-      for (int k = 0; k < AlphaGroupSize; k++) begin
-        logic signed [AlphaWidth:0] distance;
-        logic signed [AlphaWidth:0] bin;
-        distance = (AlphaWidth + 1)'($signed(fill_alpha[k])) -
-            (AlphaWidth + 1)'($signed(fill_offset[k]));
-        bin = distance >>> fill_shift[k];
-        entries[k].valid  <= fill_pileup[k] && fill_alpha[k] != AlphaSentinel;
-        entries[k].region <= fill_region[k];
-        if (bin < 0) begin
-          entries[k].bin <= '0;
-        end else if (bin > (AlphaWidth + 1)'(Bins - 1)) begin
-          entries[k].bin <= BinWidth'(Bins - 1);
-        end else begin
-          entries[k].bin <= BinWidth'(bin);
-        end
-      end
-    end
-  end
-
   // subtraction of the event that leaves the window at the next event. the
   // next event's restart is known only at its token, so the removal follows
   // this event's window and counts, and a restart at the token clears the
@@ -215,8 +193,13 @@ module lpw_pu_stats
   logic [WordGroupWidth-1:0] subtract_word;
   logic subtract_data_valid;
   logic subtract_valid;
-  history_entry_t [AlphaGroupSize-1:0] subtract_entries;
   logic [HistoryWidth-1:0] history_rdata;
+  history_entry_t [AlphaGroupSize-1:0] history_entries;
+  history_entry_t [AlphaGroupSize-1:0] next_entries;
+  (* keep *) logic [Regions-1:0] hist_update;
+  (* keep *) logic [Regions-1:0] hist_subtract;
+  logic [Regions-1:0][AlphaGroupSize-1:0] hist_valid;
+  (* keep *) logic [Regions-1:0][AlphaGroupSize-1:0][BinWidth-1:0] hist_bin;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -247,9 +230,59 @@ module lpw_pu_stats
     end
   end
 
+  assign history_entries = history_rdata;
+
+  // the entries of a fill group and of a history word share one register, and
+  // each region has its own copy with the entries of other regions masked off,
+  // so that the histograms take their updates from flops. each region also has
+  // its own copy of the update and subtract flags.
+  always_comb begin
+    for (int k = 0; k < AlphaGroupSize; k++) begin
+      logic signed [AlphaWidth:0] distance;
+      logic signed [AlphaWidth:0] bin;
+      distance = (AlphaWidth + 1)'($signed(fill_alpha[k])) -
+          (AlphaWidth + 1)'($signed(fill_offset[k]));
+      bin = distance >>> fill_shift[k];
+      if (subtract_data_valid) begin
+        next_entries[k] = history_entries[k];
+        next_entries[k].valid = history_entries[k].valid &&
+            subtract_enable[history_entries[k].region];
+      end else begin
+        next_entries[k].valid  = fill_pileup[k] && fill_alpha[k] != AlphaSentinel;
+        next_entries[k].region = fill_region[k];
+        if (bin < 0) begin
+          next_entries[k].bin = '0;
+        end else if (bin > (AlphaWidth + 1)'(Bins - 1)) begin
+          next_entries[k].bin = BinWidth'(Bins - 1);
+        end else begin
+          next_entries[k].bin = BinWidth'(bin);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_update   <= '0;
+      hist_subtract <= '0;
+    end else begin
+      hist_update   <= {Regions{fill_valid || subtract_data_valid}};
+      hist_subtract <= {Regions{subtract_data_valid}};
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (subtract_data_valid) begin
-      subtract_entries <= history_rdata;
+    if (fill_valid || subtract_data_valid) begin
+      entries <= next_entries;
+      for (int r = 0; r < Regions; r++) begin
+        for (int k = 0; k < AlphaGroupSize; k++) begin
+          hist_valid[r][k] <= next_entries[k].valid && next_entries[k].region == RegionWidth'(r);
+          hist_bin[r][k]   <= next_entries[k].bin;
+        end
+      end
+    end
+    if (fill_valid) begin
+      entry_group <= fill_group;
     end
   end
 
@@ -293,8 +326,6 @@ module lpw_pu_stats
   region_stats_t [Regions-1:0] results;
 
   for (genvar r = 0; r < Regions; r++) begin : g_region
-    logic [AlphaGroupSize-1:0] update_valid;
-    logic [AlphaGroupSize-1:0][BinWidth-1:0] update_bin;
     logic [AlphaGroupSize-1:0][HistCountWidth-1:0] scan_bins;
     logic [HistCountWidth-1:0] total;
     logic [HistCountWidth-1:0] scan_total;
@@ -304,27 +335,14 @@ module lpw_pu_stats
     logic [SumWidth1-1:0] left_sum1;
     logic [SumWidth2-1:0] left_sum2;
 
-    always_comb begin
-      for (int k = 0; k < AlphaGroupSize; k++) begin
-        if (subtract_valid) begin
-          update_valid[k] = subtract_enable[r] && subtract_entries[k].valid
-              && subtract_entries[k].region == RegionWidth'(r);
-          update_bin[k] = subtract_entries[k].bin;
-        end else begin
-          update_valid[k] = entries[k].valid && entries[k].region == RegionWidth'(r);
-          update_bin[k]   = entries[k].bin;
-        end
-      end
-    end
-
     lpw_hist u_hist (
         .clk(clk),
         .rst_n(rst_n),
         .clear(restart_clear[r]),
-        .update(entry_valid || subtract_valid),
-        .subtract(subtract_valid),
-        .entry_valid(update_valid),
-        .entry_bin(update_bin),
+        .update(hist_update[r]),
+        .subtract(hist_subtract[r]),
+        .entry_valid(hist_valid[r]),
+        .entry_bin(hist_bin[r]),
         .scan_group(scan_group),
         .scan_bins(scan_bins),
         .total(total)
@@ -403,9 +421,11 @@ module lpw_pu_stats
       subtract_read |-> step > StepWidth'(StepScanStart + ScanGroups));
   assert property (@(posedge clk) disable iff (!rst_n)
       |restart_clear |-> !entry_valid && !subtract_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) subtract_valid |-> !$isunknown(
-      subtract_entries
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) !(fill_valid && subtract_data_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) subtract_valid |-> !$isunknown(entries));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hist_update == {Regions{entry_valid || subtract_valid}});
+  assert property (@(posedge clk) disable iff (!rst_n) hist_subtract == {Regions{subtract_valid}});
 `endif
 
 endmodule

@@ -42,12 +42,14 @@ module lpw_stats_arith
   // the count below the median bin is under half of the largest total
   localparam int unsigned LeftWidth = HistCountWidth - 2;
   localparam int unsigned Moment1Width = SumWidth1;
-  localparam int unsigned Moment1LowWidth = Moment1Width / 2;
-  localparam int unsigned QSquareLowWidth = QWidth;
-  localparam int unsigned GainDigitBits = 6;
-  localparam int unsigned GainDigits = (NormTop + GainDigitBits) / GainDigitBits;
-  localparam int unsigned GainLowWidth = RecipWidth + 3 * GainDigitBits;
-  localparam int unsigned GainHighWidth = RecipWidth + 2 * GainDigitBits;
+  // every product is 8 by 8, with its sum in the stages after it
+  localparam int unsigned ByteWidth = 8;
+  localparam int unsigned PartWidth = 2 * ByteWidth;
+  localparam int unsigned FloorRowWidth = ByteWidth + LeftWidth;
+  localparam int unsigned FloorHalfWidth = 2 * ByteWidth + LeftWidth;
+  localparam int unsigned MomentRowWidth = Moment1Width + ByteWidth;
+  localparam int unsigned NormBytes = (NormTop + ByteWidth) / ByteWidth;
+  localparam int unsigned GainRowWidth = NormBytes * ByteWidth + ByteWidth;
 
   // schedule of the configuration path
   localparam int unsigned StepFloor = StepConfig;
@@ -55,8 +57,9 @@ module lpw_stats_arith
   localparam int unsigned StepSquareSum = StepConfig + 2;
   localparam int unsigned StepSquareLead = StepConfig + 3;
   localparam int unsigned StepSquareIndex = StepConfig + 4;
-  localparam int unsigned StepRecipFloor = StepConfig + 5;
-  localparam int unsigned StepRecipFallback = StepConfig + 6;
+  localparam int unsigned StepTableFloor = StepConfig + 5;
+  localparam int unsigned StepRecipFloor = StepConfig + 6;
+  localparam int unsigned StepRecipFallback = StepConfig + 7;
 
   // schedule of the measured path
   localparam int unsigned StepIndex = StepScan;
@@ -100,6 +103,17 @@ module lpw_stats_arith
     at = now == when;
   endfunction
 
+  // a 16-bit square from the products of its bytes
+  function automatic logic [2:0][PartWidth-1:0] square_parts(input logic [15:0] value);
+    square_parts[0] = value[7:0] * value[7:0];
+    square_parts[1] = value[7:0] * value[15:8];
+    square_parts[2] = value[15:8] * value[15:8];
+  endfunction
+
+  function automatic logic [31:0] square_sum(input logic [2:0][PartWidth-1:0] part);
+    square_sum = {part[2], part[0]} + (32'(part[1]) << (ByteWidth + 1));
+  endfunction
+
   logic [31:0] floor_square;
   logic [31:0] fallback_square;
   logic [LeadWidth-1:0] floor_lead;
@@ -112,8 +126,6 @@ module lpw_stats_arith
   logic [RecipWidth-1:0] rom_value;
   logic [RecipStatBits-1:0] floor_index;
   logic [RecipStatBits-1:0] fallback_index;
-  logic [RecipStatBits-1:0] count_index;
-  logic [RecipStatBits-1:0] n_index;
   logic [StepRecipFallback:StepSquare] config_now;
   logic [StepResult:StepIndex] measured_now;
 
@@ -134,35 +146,30 @@ module lpw_stats_arith
     end
   end
 
-  always_comb begin
-    if (config_now[StepRecipFloor]) begin
-      rom_index = floor_index;
-    end else if (config_now[StepRecipFallback]) begin
-      rom_index = fallback_index;
-    end else if (measured_now[StepRecipCount]) begin
-      rom_index = count_index;
-    end else begin
-      rom_index = n_index;
-    end
-  end
-
-  // indices are reset to keep the table input known between events
+  // the table reads its index from a register, loaded in the step before each
+  // look-up, so that no choice of index comes ahead of the table. the index is
+  // reset to keep the table input known between events.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rom_index <= '0;
       floor_index <= '0;
       fallback_index <= '0;
-      count_index <= '0;
-      n_index <= '0;
     end else begin
       if (config_now[StepSquareIndex]) begin
         floor_index <= recip_index(WideWidth'(floor_square), floor_lead);
         fallback_index <= recip_index(WideWidth'(fallback_square), fallback_lead);
       end
+      if (config_now[StepTableFloor]) begin
+        rom_index <= floor_index;
+      end
+      if (config_now[StepRecipFloor]) begin
+        rom_index <= fallback_index;
+      end
       if (measured_now[StepIndex]) begin
-        count_index <= recip_index(WideWidth'(median_count), lead_one(WideWidth'(median_count)));
+        rom_index <= recip_index(WideWidth'(median_count), lead_one(WideWidth'(median_count)));
       end
       if (measured_now[StepFloored]) begin
-        n_index <= recip_index(n_value, n_lead);
+        rom_index <= recip_index(n_value, n_lead);
       end
     end
   end
@@ -175,10 +182,8 @@ module lpw_stats_arith
   // floor and fallback rms, their squares and reciprocals
   logic [15:0] floor_rms;
   logic [15:0] fallback_rms;
-  logic [23:0] floor_square_low;
-  logic [23:0] floor_square_high;
-  logic [23:0] fallback_square_low;
-  logic [23:0] fallback_square_high;
+  logic [2:0][PartWidth-1:0] floor_square_part;
+  logic [2:0][PartWidth-1:0] fallback_square_part;
   logic [LeadWidth-1:0] chi_lead;
   logic [RecipWidth-1:0] floor_recip;
   logic [RecipWidth-1:0] fallback_recip;
@@ -195,15 +200,13 @@ module lpw_stats_arith
       chi_lead <= lead_one(WideWidth'(chi_scale));
     end
     if (config_now[StepSquare]) begin
-      floor_square_low <= floor_rms * floor_rms[7:0];
-      floor_square_high <= floor_rms * floor_rms[15:8];
-      fallback_square_low <= fallback_rms * fallback_rms[7:0];
-      fallback_square_high <= fallback_rms * fallback_rms[15:8];
+      floor_square_part <= square_parts(floor_rms);
+      fallback_square_part <= square_parts(fallback_rms);
       chi_norm <= (NormTop + 1)'(chi_scale) << (LeadWidth'(NormTop) - chi_lead);
     end
     if (config_now[StepSquareSum]) begin
-      floor_square <= 32'(floor_square_low) + {floor_square_high, 8'b0};
-      fallback_square <= 32'(fallback_square_low) + {fallback_square_high, 8'b0};
+      floor_square <= square_sum(floor_square_part);
+      fallback_square <= square_sum(fallback_square_part);
     end
     if (config_now[StepSquareLead]) begin
       floor_lead <= lead_one(WideWidth'(floor_square));
@@ -218,47 +221,67 @@ module lpw_stats_arith
   end
 
   // median fraction q from the count of the median bin
-  logic [HistCountWidth:0] numerator;
   logic [LeadWidth-1:0] count_lead;
   logic [RecipWidth-1:0] count_recip;
-  logic [HistCountWidth+8:0] fraction_low;
-  logic [HistCountWidth+RecipWidth-8:0] fraction_high;
+  logic [1:0][1:0][PartWidth-1:0] fraction_part;
+  logic [HistCountWidth:0] fraction_top;
   logic [HistCountWidth+RecipWidth:0] fraction_product;
   logic [QWidth-1:0] q;
+  (* keep *) logic [2:0][QWidth-1:0] q_moment;
   logic [LeftWidth-1:0] a0;
   logic fallback;
 
+  // copies of A0 and of the numerator, one for each product or pair of products
+  (* keep *) logic [1:0][HistCountWidth:0] numerator;
+  (* keep *) logic [3:0][LeftWidth-1:0] a0_floor;
+  (* keep *) logic [1:0][LeftWidth-1:0] a0_chi;
+
   always_ff @(posedge clk) begin
     if (measured_now[StepIndex]) begin
-      numerator <= {1'b0, scan_total} - {left_count, 1'b0};
+      numerator <= {2{{1'b0, scan_total} - {left_count, 1'b0}}};
       count_lead <= lead_one(WideWidth'(median_count));
       fallback <= scan_total == '0 || scan_total < region_cfg.min_entries;
       a0 <= left_count[LeftWidth-1:0];
+      a0_floor <= {4{left_count[LeftWidth-1:0]}};
+      a0_chi <= {2{left_count[LeftWidth-1:0]}};
     end
     if (measured_now[StepRecipCount]) begin
       count_recip <= rom_value;
     end
     if (measured_now[StepFraction]) begin
-      fraction_low  <= numerator * count_recip[7:0];
-      fraction_high <= numerator * count_recip[RecipWidth-1:8];
+      for (int j = 0; j < 2; j++) begin
+        logic [PartWidth-1:0] value;
+        value = PartWidth'(numerator[j]);
+        for (int i = 0; i < 2; i++) begin
+          fraction_part[i][j] <= value[ByteWidth*i+:ByteWidth] *
+              count_recip[ByteWidth*j+:ByteWidth];
+        end
+      end
+      fraction_top <= count_recip[RecipWidth-1] ? numerator[1] : '0;
     end
     if (measured_now[StepFractionSum]) begin
-      fraction_product <= ($bits(fraction_product))'(fraction_low) + {fraction_high, 8'b0};
+      fraction_product <= ($bits(fraction_product))'({fraction_part[1][1], fraction_part[0][0]}) +
+          (($bits(fraction_product))'(fraction_part[1][0]) << ByteWidth) +
+          (($bits(fraction_product))'(fraction_part[0][1]) << ByteWidth) +
+          (($bits(fraction_product))'(fraction_top) << PartWidth);
     end
     if (measured_now[StepQ]) begin
       logic [HistCountWidth+RecipWidth:0] shifted;
+      logic [QWidth-1:0] clamped;
       shifted = fraction_product >> (count_lead + LeadWidth'(8));
-      q <= (shifted > ($bits(shifted))'(QMax)) ? QWidth'(QMax) : QWidth'(shifted);
+      clamped = (shifted > ($bits(shifted))'(QMax)) ? QWidth'(QMax) : QWidth'(shifted);
+      q <= clamped;
+      q_moment <= {3{clamped}};
     end
   end
 
   // floor test operand floor^2 A0 2^(22 - 2s), and the gain numerator chi_scale A0
-  logic [3:0][LeftWidth+7:0] floor_part;
-  logic [LeftWidth+15:0] floor_low;
-  logic [LeftWidth+15:0] floor_high;
+  logic [3:0][1:0][PartWidth-1:0] floor_part;
+  logic [3:0][FloorRowWidth-1:0] floor_row;
+  logic [1:0][FloorHalfWidth-1:0] floor_half;
   logic [LeftWidth+31:0] floor_product;
   logic [FloorWidth-1:0] floor_limit;
-  logic [1:0][LeftWidth+7:0] measured_part;
+  logic [1:0][1:0][PartWidth-1:0] measured_part;
   logic [NormTop:0] measured_p;
   logic [NormTop:0] measured_norm;
   logic [LeadWidth-1:0] measured_lead;
@@ -266,21 +289,41 @@ module lpw_stats_arith
   always_ff @(posedge clk) begin
     if (measured_now[StepRecipCount]) begin
       for (int i = 0; i < 4; i++) begin
-        floor_part[i] <= floor_square[8*i+:8] * a0;
+        logic [PartWidth-1:0] value;
+        value = PartWidth'(a0_floor[i]);
+        for (int j = 0; j < 2; j++) begin
+          floor_part[i][j] <= floor_square[ByteWidth*i+:ByteWidth] * value[ByteWidth*j+:ByteWidth];
+        end
       end
-      measured_part[0] <= chi_scale[7:0] * a0;
-      measured_part[1] <= chi_scale[15:8] * a0;
+      for (int i = 0; i < 2; i++) begin
+        logic [PartWidth-1:0] value;
+        value = PartWidth'(a0_chi[i]);
+        for (int j = 0; j < 2; j++) begin
+          measured_part[i][j] <= chi_scale[ByteWidth*i+:ByteWidth] * value[ByteWidth*j+:ByteWidth];
+        end
+      end
     end
     if (measured_now[StepFraction]) begin
-      floor_low  <= (LeftWidth + 16)'(floor_part[0]) + {floor_part[1], 8'b0};
-      floor_high <= (LeftWidth + 16)'(floor_part[2]) + {floor_part[3], 8'b0};
-      measured_p <= (NormTop + 1)'(measured_part[0]) + (NormTop + 1)'({measured_part[1], 8'b0});
+      for (int i = 0; i < 4; i++) begin
+        floor_row[i] <= FloorRowWidth'(floor_part[i][0]) +
+            (FloorRowWidth'(floor_part[i][1]) << ByteWidth);
+      end
+      measured_p <= (NormTop + 1)'({measured_part[1][1], measured_part[0][0]}) +
+          ((NormTop + 1)'(measured_part[1][0]) << ByteWidth) +
+          ((NormTop + 1)'(measured_part[0][1]) << ByteWidth);
     end
     if (measured_now[StepFractionSum]) begin
-      floor_product <= (LeftWidth + 32)'(floor_low) + {floor_high, 16'b0};
+      for (int half = 0; half < 2; half++) begin
+        floor_half[half] <= FloorHalfWidth'(floor_row[2*half]) +
+            (FloorHalfWidth'(floor_row[2*half+1]) << ByteWidth);
+      end
       measured_lead <= lead_one(WideWidth'(measured_p));
     end
     if (measured_now[StepQ]) begin
+      floor_product <= (LeftWidth + 32)'(floor_half[0]) +
+          ((LeftWidth + 32)'(floor_half[1]) << PartWidth);
+    end
+    if (measured_now[StepSquareQ]) begin
       floor_limit   <= FloorWidth'(floor_product) << (6'd22 - 6'({region_cfg.width_shift, 1'b0}));
       measured_norm <= measured_p << (LeadWidth'(NormTop) - measured_lead);
     end
@@ -293,48 +336,73 @@ module lpw_stats_arith
   logic [SumWidth2-1:0] sum_difference;
   logic [SumWidth2:0] moment2;
   logic [SquareQWidth-1:0] q_square;
-  logic [QWidth+Moment1LowWidth-1:0] q_moment1_low;
-  logic [QWidth+Moment1Width-Moment1LowWidth-1:0] q_moment1_high;
+  logic [2:0][1:0][PartWidth-1:0] q_moment1_part;
+  logic [1:0][MomentRowWidth-1:0] q_moment1_row;
   logic [QWidth+Moment1Width-1:0] q_moment1;
-  logic [QSquareLowWidth+LeftWidth-1:0] q_square_a0_low;
-  logic [SquareQWidth-QSquareLowWidth+LeftWidth-1:0] q_square_a0_high;
+  logic [2:0][1:0][PartWidth-1:0] q_square_a0_part;
   logic [SquareQWidth+LeftWidth-1:0] q_square_a0;
-  logic [LeftWidth-1:0] a0_copy;
+  (* keep *) logic [2:0][LeftWidth-1:0] a0_square;
   logic [WideWidth-3:0] partial_n;
   logic [BinWidth+MedianFracBits+7:0] median_fraction;
   logic [BinWidth+MedianFracBits+7-MedianFracBits:0] median_rounded;
   logic signed [MedianWidth-1:0] median_measured;
 
   always_ff @(posedge clk) begin
-    // a copy of A0 for the last products keeps the load on A0 down
     if (measured_now[StepQ]) begin
-      moment1 <= Moment1Width'({left_sum1, 1'b0} - (SumWidth1 + 1)'(a0));
-      a0_copy <= a0;
+      moment1   <= Moment1Width'({left_sum1, 1'b0} - (SumWidth1 + 1)'(a0));
+      a0_square <= {3{a0}};
     end
     if (measured_now[StepSquareQ]) begin
       q_square <= q * q;
-      q_moment1_low <= q * moment1[Moment1LowWidth-1:0];
-      q_moment1_high <= q * moment1[Moment1Width-1:Moment1LowWidth];
+      for (int i = 0; i < 3; i++) begin
+        logic [PartWidth-1:0] value;
+        value = PartWidth'(q_moment[i]);
+        for (int j = 0; j < 2; j++) begin
+          q_moment1_part[i][j] <= ByteWidth'(moment1 >> (ByteWidth * i)) *
+              value[ByteWidth*j+:ByteWidth];
+        end
+      end
       median_fraction <= (($bits(
           median_fraction
       ))'({median_bin, 10'b0}) + ($bits(
           median_fraction
       ))'(q)) << region_cfg.width_shift;
-      sum_difference <= left_sum2 - SumWidth2'(left_sum1);
     end
     if (measured_now[StepProductQ]) begin
-      q_square_a0_low <= q_square[QSquareLowWidth-1:0] * a0_copy;
-      q_square_a0_high <= q_square[SquareQWidth-1:QSquareLowWidth] * a0_copy;
-      q_moment1 <= ($bits(q_moment1))'(q_moment1_low) + {q_moment1_high, Moment1LowWidth'(0)};
+      for (int i = 0; i < 3; i++) begin
+        logic [PartWidth-1:0] value;
+        value = PartWidth'(a0_square[i]);
+        for (int j = 0; j < 2; j++) begin
+          q_square_a0_part[i][j] <= ByteWidth'(q_square >> (ByteWidth * i)) *
+              value[ByteWidth*j+:ByteWidth];
+        end
+      end
+      for (int j = 0; j < 2; j++) begin
+        q_moment1_row[j] <= MomentRowWidth'({q_moment1_part[2][j], q_moment1_part[0][j]}) +
+            (MomentRowWidth'(q_moment1_part[1][j]) << ByteWidth);
+      end
       median_rounded <= ($bits(median_rounded))'((median_fraction + 25'd512) >> MedianFracBits);
-      moment2 <= (SumWidth2 + 1)'({sum_difference, 3'b0} + (SumWidth2 + 3)'(a0));
     end
     if (measured_now[StepSumQ]) begin
-      q_square_a0 <= (SquareQWidth + LeftWidth)'(q_square_a0_low) +
-          {q_square_a0_high, QSquareLowWidth'(0)};
+      q_square_a0 <= ($bits(
+          q_square_a0
+      ))'({q_square_a0_part[2][0], q_square_a0_part[0][0]}) + (($bits(
+          q_square_a0
+      ))'(q_square_a0_part[1][0]) << ByteWidth) + (($bits(
+          q_square_a0
+      ))'({q_square_a0_part[2][1], q_square_a0_part[0][1]}) << ByteWidth) + (($bits(
+          q_square_a0
+      ))'(q_square_a0_part[1][1]) << PartWidth);
+      q_moment1 <= ($bits(
+          q_moment1
+      ))'(q_moment1_row[0]) + (($bits(
+          q_moment1
+      ))'(q_moment1_row[1]) << ByteWidth);
       median_measured <= MedianWidth'(region_cfg.offset) + $signed(MedianWidth'(median_rounded));
+      sum_difference <= left_sum2 - SumWidth2'(left_sum1);
     end
     if (measured_now[StepPartialN]) begin
+      moment2   <= (SumWidth2 + 1)'({sum_difference, 3'b0} + (SumWidth2 + 3)'(a0));
       partial_n <= (WideWidth - 2)'({q_moment1, 10'b0}) + (WideWidth - 2)'(q_square_a0);
     end
     if (measured_now[StepN]) begin
@@ -366,19 +434,20 @@ module lpw_stats_arith
   // gain from P 2^E / D, with P normalized to a leading one in bit NormTop
   logic [LeadWidth-1:0] d_lead;
   logic [LeadWidth-1:0] p_lead;
-  logic [RecipWidth-1:0] d_recip;
-  logic [NormTop:0] p_norm;
-  logic [GainDigits*GainDigitBits-1:0] p_digits;
+  (* keep *) logic [NormBytes-1:0][RecipWidth-1:0] d_recip;
+  (* keep *) logic [1:0][NormTop:0] p_norm;
+  logic [1:0][NormBytes*ByteWidth-1:0] p_bytes;
   logic [4:0] e_value;
-  logic [GainDigits-1:0][RecipWidth+GainDigitBits-1:0] gain_part;
-  logic [GainLowWidth-1:0] gain_low;
-  logic [GainHighWidth-1:0] gain_high;
+  logic [NormBytes-1:0][1:0][PartWidth-1:0] gain_part;
+  logic [1:0][GainRowWidth-1:0] gain_row;
+  logic [NormTop:0] gain_top;
   logic [ProductWidth-1:0] gain_product;
   logic signed [MedianWidth-1:0] median_final;
   logic fallback_final;
   logic floored_final;
 
-  assign p_digits = ($bits(p_digits))'(p_norm);
+  assign p_bytes[0] = (NormBytes * ByteWidth)'(p_norm[0]);
+  assign p_bytes[1] = (NormBytes * ByteWidth)'(p_norm[1]);
 
   always_ff @(posedge clk) begin
     if (measured_now[StepSelect]) begin
@@ -386,39 +455,45 @@ module lpw_stats_arith
       floored_final  <= floored;
       if (fallback) begin
         d_lead <= fallback_lead;
-        d_recip <= fallback_recip;
+        d_recip <= {NormBytes{fallback_recip}};
         p_lead <= chi_lead;
-        p_norm <= chi_norm;
+        p_norm <= {2{chi_norm}};
         e_value <= '0;
         median_final <= MedianWidth'(region_cfg.fallback_median);
       end else if (floored) begin
         d_lead <= floor_lead;
-        d_recip <= floor_recip;
+        d_recip <= {NormBytes{floor_recip}};
         p_lead <= chi_lead;
-        p_norm <= chi_norm;
+        p_norm <= {2{chi_norm}};
         e_value <= '0;
         median_final <= median_measured;
       end else begin
         d_lead <= n_lead;
-        d_recip <= rom_value;
+        d_recip <= {NormBytes{rom_value}};
         p_lead <= measured_lead;
-        p_norm <= measured_norm;
+        p_norm <= {2{measured_norm}};
         e_value <= 5'd22 - {1'b0, region_cfg.width_shift, 1'b0};
         median_final <= median_measured;
       end
     end
     if (measured_now[StepGainPartial]) begin
-      for (int i = 0; i < GainDigits; i++) begin
-        gain_part[i] <= p_digits[GainDigitBits*i+:GainDigitBits] * d_recip;
+      for (int i = 0; i < NormBytes; i++) begin
+        for (int j = 0; j < 2; j++) begin
+          gain_part[i][j] <= p_bytes[j][ByteWidth*i+:ByteWidth] *
+              d_recip[i][ByteWidth*j+:ByteWidth];
+        end
       end
     end
     if (measured_now[StepGainLow]) begin
-      gain_low <= GainLowWidth'(gain_part[0]) + (GainLowWidth'(gain_part[1]) << GainDigitBits) +
-          (GainLowWidth'(gain_part[2]) << (2 * GainDigitBits));
-      gain_high <= GainHighWidth'(gain_part[3]) + (GainHighWidth'(gain_part[4]) << GainDigitBits);
+      for (int j = 0; j < 2; j++) begin
+        gain_row[j] <= GainRowWidth'({gain_part[2][j], gain_part[0][j]}) +
+            (GainRowWidth'({gain_part[3][j], gain_part[1][j]}) << ByteWidth);
+      end
+      gain_top <= d_recip[0][RecipWidth-1] ? p_norm[0] : '0;
     end
     if (measured_now[StepGainSum]) begin
-      gain_product <= ProductWidth'(gain_low) + (ProductWidth'(gain_high) << (3 * GainDigitBits));
+      gain_product <= ProductWidth'(gain_row[0]) + (ProductWidth'(gain_row[1]) << ByteWidth) +
+          (ProductWidth'(gain_top) << PartWidth);
     end
   end
 
@@ -458,7 +533,7 @@ module lpw_stats_arith
   ) |-> left_count < HistCountWidth'(1 << LeftWidth));
   assert property (@(posedge clk) disable iff (!rst_n) at(
       step, StepWidth'(StepFraction)
-  ) && !fallback |-> numerator >= 1 && numerator <= 2 * median_count);
+  ) && !fallback |-> numerator[0] >= 1 && numerator[0] <= 2 * median_count);
   assert property (@(posedge clk) disable iff (!rst_n) at(
       step, StepWidth'(StepSelect)
   ) && !fallback && !floored |-> n_value != '0);
