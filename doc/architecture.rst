@@ -92,17 +92,17 @@ Schedule
      -
      - 174 to 181
    * - weights, eight neutrals a cycle
-     - 8 + 11
-     - 202 to 209
+     - 8 + 14
+     - 205 to 212
    * - output buffer claim, passed charged written eight slots a cycle
      - 8
      - 191 to 198
    * - kept neutrals written
      -
-     - 202 to 209
+     - 205 to 212
    * - read start, buffer read, output register
      - 3
-     - first beat 213
+     - first beat 216
 
 The offsets are the named constants of ``lpw_pkg`` and do not depend on
 ``LANES``. With fewer lanes the reference broadcast takes ``LANES / 2``
@@ -180,14 +180,14 @@ is fixed by the schedule, and the receiving unit checks it with assertions.
      - Token at 191. The egress claims a slot or drops the event.
    * - ``neutral_valid``, ``neutral_group``, ``neutrals``
      - weight, egress
-     - Slots ``8g`` to ``8g + 7``: keep flag and output word, 202 to 209.
+     - Slots ``8g`` to ``8g + 7``: keep flag and output word, 205 to 212.
    * - ``count``
      - ingest, control
      - Counter increments for discarded beats and illegal types, two cycles
        after the cycle in which the beat is accepted.
    * - ``retire_valid``, ``retire``
      - egress, control
-     - Every other count of one event at 210, from the context and the
+     - Every other count of one event at 213, from the context and the
        egress.
 
 Units
@@ -259,7 +259,12 @@ Weight
 
 Eight neutrals a cycle, each with its own interpolating read of the event's
 CDF bank. It computes ``d``, the table position, the weight, the weighted pt
-and the cuts, and builds the output word.
+and the cuts, and builds the output word. Every product in a lane is 8 by 8
+and summed in the stages after it. The product of ``d`` squared and the gain
+takes a row for each byte of the square, then pairs of rows, then the two
+halves, where the upper bits are formed with and without the carry of the lower
+bits. Each byte of the square has its own registered copy of the region's gain.
+The weighted pt is registered before the cuts compare it.
 
 Egress
 ~~~~~~
@@ -277,7 +282,7 @@ The retire record of every event, dropped ones included, is built from the
 claim on. The claim writes the outcome and the context's counts, and each
 gathered group adds its passed charged or kept neutral words to the sent or
 dropped count and takes them from the stored count, which leaves the pile-up
-and cut counts. The record is presented at 210, one cycle after the last
+and cut counts. The record is presented at 213, one cycle after the last
 possible neutral group, whatever ``LANES`` is.
 
 Control
@@ -302,7 +307,7 @@ register, generic in its widths. A register stage in front of the counters
 adds the discarded candidates of the cycle to the record's ``IN`` counts, so
 no counter's add follows another adder. The counters therefore change at the
 end of the cycle after ``count`` or a record is presented, which for a record
-is 211, its retire edge.
+is 214, its retire edge.
 
 The bridge (``lpw_apb_bridge``) joins the APB half and the core half and
 carries one request struct (write, address, data, strobes) and one response

@@ -100,7 +100,7 @@ First review
        counted.
      - medium
      - Stage counts in the schedule, chi-square scale folded into the gain,
-       weights eight a cycle. First beat at 213.
+       weights eight a cycle. First beat at 216.
      - latency measurement in every top-level test
    * - DR-13
      - A log2 mantissa table under 512 entries misses its share of the alpha
@@ -217,10 +217,10 @@ was 0.0078, and every intermediate fits its width.
      - ``tb_egress``, ``mixed`` with stalls
    * - CR-5
      - A slot freed in the claim cycle and a previous event ending at cycle
-       210 to 212 had no stated outcome.
+       213 to 215 had no stated outcome.
      - low
      - A slot freed in the claim cycle takes that claim. The first
-       beat comes at the later of cycle 213 and the cycle after the previous
+       beat comes at the later of cycle 216 and the cycle after the previous
        event's last beat.
      - ``tb_egress``, ``mixed`` with stalls
 

@@ -270,15 +270,15 @@ Latency and rate
 ----------------
 
 The first output beat of an event is presented with ``m_axis_tvalid`` exactly
-213 cycles after the event's cycle 0, when the previous events have left and
+216 cycles after the event's cycle 0, when the previous events have left and
 the consumer is ready. If the previous event's last beat is accepted in cycle
-212 of this event's timeline or later, the first beat is presented in the
+215 of this event's timeline or later, the first beat is presented in the
 cycle after it, so events leave back to back. The figure is the same for every
 occupancy, cut and configuration. Each later beat of the event follows on the next cycle while
 the consumer is ready. The block accepts a new event every 86 cycles without
 drops while the consumer is ready.
 
-An event's counts are added to the counters at its retire edge, 211 cycles
+An event's counts are added to the counters at its retire edge, 214 cycles
 after its cycle 0, whether it is sent or dropped.
 
 Output buffer and drops
@@ -330,7 +330,7 @@ when its bank is:
 
 - the bank of the active configuration;
 - the bank of a pending apply's staged configuration;
-- the bank of an event in flight, which is any event in cycles 0 to 209 of its
+- the bank of an event in flight, which is any event in cycles 0 to 212 of its
   own timeline.
 
 An apply is refused with PSLVERR when the bank that the staged configuration

@@ -154,9 +154,9 @@ Checkers
        unknown while valid. ``m_axis_tvalid`` and ``s_axis_tready`` are low
        in reset.
    * - latency
-     - The first output beat is never presented earlier than cycle 213. For
+     - The first output beat is never presented earlier than cycle 216. For
        an event that claims its slot with the buffer empty, it is presented
-       at exactly cycle 213. The range measured is printed as
+       at exactly cycle 216. The range measured is printed as
        ``latency: MIN MAX``.
    * - rate
      - The mean spacing of held first beats is printed as ``rate: N``.
@@ -206,7 +206,7 @@ Tests
    * - full_rate
      - full_rate
      - always
-     - Thirty full events back to back: rate 86, no drops, latency 213.
+     - Thirty full events back to back: rate 86, no drops, latency 216.
    * - mixed_random
      - mixed
      - random 70 %

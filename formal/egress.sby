@@ -10,7 +10,7 @@ control16: mode prove
 track8: mode bmc
 track8: depth 40
 track16: mode bmc
-track16: depth 30
+track16: depth 33
 
 [engines]
 control8: abc pdr

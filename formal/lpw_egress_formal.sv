@@ -2,7 +2,7 @@ module lpw_egress_formal
   import lpw_pkg::*;
 #(
     parameter int unsigned LANES = 8,
-    parameter int unsigned MIN_GAP = 21,
+    parameter int unsigned MIN_GAP = TimeFirstOut - TimeClaim - 1,
     parameter bit TRACK = 1'b1
 ) (
     input logic clk,

@@ -246,9 +246,9 @@ package lpw_pkg;
   localparam int unsigned TimeAlphaNeutral = 174;
   localparam int unsigned TimeStats = 190;
   localparam int unsigned TimeClaim = 191;
-  localparam int unsigned TimeWeightOut = 202;
-  localparam int unsigned TimeFirstOut = 213;
-  localparam int unsigned TimeCdfLastUse = 209;
+  localparam int unsigned TimeWeightOut = 205;
+  localparam int unsigned TimeFirstOut = 216;
+  localparam int unsigned TimeCdfLastUse = 212;
 
   // the counters add an event's retire record at the end of this cycle, and the egress
   // presents the record in the cycle before, once its last neutral group is counted

@@ -159,6 +159,7 @@ module lpw_weight
 
     lpw_weight_lane u_lane (
         .clk(clk),
+        .rst_n(rst_n),
         .alpha(lane_alpha),
         .word(lane_word),
         .slot_valid(lane_valid),

@@ -6,7 +6,7 @@ module tb_control;
   localparam int unsigned ClkHalf = 870;
   localparam int unsigned WatchdogCycles = 4_000_000;
   localparam int unsigned XferTimeout = 3000;
-  localparam int unsigned LastUse = 209;
+  localparam int unsigned LastUse = 212;
 
   // clocks and resets
   logic clk = 1'b0;

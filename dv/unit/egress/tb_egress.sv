@@ -488,7 +488,7 @@ module tb_egress
     rst_n = 1;
     reset_cycle = cycle;
 
-    // consumer ready, latency exactly 213
+    // consumer ready, latency exactly 216
     train(6, -1, SlotCycles, base);
     train(2, 2, SlotCycles, base);
     train(2, 1, SlotCycles, base);
