@@ -73,7 +73,13 @@ foreach sdc $::env(SYN_SDC) {
   read_sdc $sdc
 }
 
-synthesize -effort [env_or SYN_EFFORT medium]
+# inner stages guide the equivalence check of this netlist
+set synth_options [list -effort [env_or SYN_EFFORT medium]]
+set stages [env_or SYN_STAGES ""]
+if {$stages ne ""} {
+  lappend synth_options -stages $stages
+}
+synthesize {*}$synth_options
 
 write_netlist $out_dir/$top.v
 

@@ -37,13 +37,15 @@ RUN_TESTS = SIM=$(SIM) JOBS=$(JOBS) tools/run_tests.sh $(SIM) $(1) $(BUILD)/test
 
 RTL_LIST ?= rtl/lpw.f
 
-# synthesis of $(1) lanes into folder $(2), reports and summary.txt there
+# synthesis of $(1) lanes into folder $(2), reports and summary.txt there,
+# and the inner stages for the equivalence check into folder $(3) if given
 define SYNTHESIS
 	@test -n "$(FLOW_HOME)" -a -d "$(ASAP7_DIR)" || { echo "FLOW_HOME must name OpenROAD-flow-scripts' flow folder"; exit 1; }
 	@for lib in $(MACRO_LIBS); do test -f $$lib || { echo "no Liberty file $$lib for macro model"; exit 1; }; done
+	@rm -rf $(2)
 	@mkdir -p $(2)
 	set -o pipefail; SYN_TOP=lpw_top SYN_LANES=$(1) SYN_FILELIST=$(RTL_LIST) SYN_SDC="syn/constraints.sdc" \
-	  SYN_OUT=$(2) SYN_LIBS="$(ASAP7_SLOW_LIBS) $(MACRO_LIBS)" SYN_DONT_USE="$(ASAP7_DONT_USE)" \
+	  SYN_OUT=$(2) SYN_STAGES=$(3) SYN_LIBS="$(ASAP7_SLOW_LIBS) $(MACRO_LIBS)" SYN_DONT_USE="$(ASAP7_DONT_USE)" \
 	  SYN_RESETS="rst_n presetn" SYN_THREADS=$(JOBS) SYN_PERIOD_PS=1739 SYN_EFFORT=$(SYN_EFFORT) SYN_AIM=$(SYN_AIM) \
 	  gatesyn tools/synth.tcl 2>&1 | tee $(2)/synth.log
 	@if grep -q 'SDC-002' $(2)/synth.log; then echo "constraint not applied:"; grep 'SDC-002' $(2)/synth.log; exit 1; fi
@@ -65,6 +67,18 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
   WORK_HOME=$(PNR_WORK) OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(JOBS) \
   SYNTH_NETLIST_FILES=$(PNR_RESULTS)/1_2_yosys.v \
   -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
+
+# equivalence of the routed netlist $(1) with the RTL at $(PNR_LANES) lanes,
+# guided by the synthesis stages $(2), in folder $(3)
+EQUIV_BUDGET_S ?= 3600
+EQUIV = TOP=lpw_top LANES=$(PNR_LANES) FILELIST=$(RTL_LIST) LIBS="$(ASAP7_SLOW_LIBS) $(MACRO_LIBS)" \
+  CLOCKS="clk pclk" EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) EQUIV_THREADS=$(JOBS) tools/equiv.sh $(1) $(2) $(3)
+
+# gate-level simulation from unknown values with the platform's cell models,
+# $(1) the testbench top, $(2) the netlist, $(3) the folder, $(4) sources and options
+ASAP7_CELL_MODELS = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*_RVT_*.v)) $(ASAP7_DIR)/verilog/stdcell/empty.v
+NETLIST_SIM = CELL_MODELS="$(ASAP7_CELL_MODELS)" SOURCES="$(RTL_PACKAGES) $(MACRO_MODELS)" \
+  NETLIST_LANES=$(PNR_LANES) tools/netlist_sim.sh $(1) $(2) $(3) $(4)
 
 # programs that CI needs on PATH
 CI_TOOLS = verilator verilator_coverage slang gatesyn poppy yosys eqy sby verible-verilog-format
