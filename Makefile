@@ -120,16 +120,48 @@ accuracy:
 cases:
 	python3 dv/model/write_cases.py
 
-pnr:
-	$(call SYNTHESIS,$(PNR_LANES),$(BUILD)/pnr/synth)
+# release checks on the layout build, outside CI
+.PHONY: equiv netlist-test netlist-reset
+
+PNR_SYNTH = $(BUILD)/pnr/synth
+PNR_NETLIST = $(PNR_SYNTH)/lpw_top.v
+PNR_DONE = $(PNR_WORK)/layout.done
+ROUTED_NETLIST = $(PNR_RESULTS)/6_final.v
+PNR_SOURCES = $(RTL_LIST) $(RTL_PACKAGES) $(RTL_MODULES) $(MACRO_MODELS) syn/constraints.sdc tools/synth.tcl
+NETLIST_SEED ?= 1
+
+$(PNR_NETLIST): $(PNR_SOURCES)
+	$(call SYNTHESIS,$(PNR_LANES),$(PNR_SYNTH),$(PNR_SYNTH)/stages)
+
+# the flow takes the netlist as its own synthesis result, and starts from nothing
+# because it does not see that the netlist has changed
+$(PNR_DONE): $(PNR_NETLIST) syn/config.mk
+	rm -rf $@ $(PNR_WORK)/results $(PNR_WORK)/logs $(PNR_WORK)/reports $(PNR_WORK)/objects
 	@mkdir -p $(PNR_RESULTS)
-	cp $(BUILD)/pnr/synth/lpw_top.v $(PNR_RESULTS)/1_2_yosys.v
+	cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
 	cp syn/constraints.sdc $(PNR_RESULTS)/1_2_yosys.sdc
 	$(PNR_FLOW) finish
+	@touch $@
+
+pnr: $(PNR_DONE)
 	$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_report.tcl) RUN_LOG_NAME_STEM=lpw_report > $(BUILD)/pnr/report.log 2>&1
 	@grep -E '^(route|drc|setup|hold|unrouted)' $(BUILD)/pnr/report.log | tee $(BUILD)/pnr/summary.txt
 	@grep -q '^drc_violations 0$$' $(BUILD)/pnr/summary.txt && grep -q '^unrouted_nets 0$$' $(BUILD)/pnr/summary.txt && \
 	  test $$(grep -cE '^(setup|hold)_slack_ps_[A-Z]+ [0-9.]+$$' $(BUILD)/pnr/summary.txt) -eq 4
+
+equiv: $(PNR_DONE)
+	@$(call EQUIV,$(ROUTED_NETLIST),$(PNR_SYNTH)/stages,$(BUILD)/equiv)
+
+# the testbench without the checkers that bind into the RTL's internals
+netlist-test: $(PNR_NETLIST)
+	@mkdir -p $(BUILD)/netlist
+	@grep -vE '^[[:space:]]*-f[[:space:]]+formal/' dv/tb/tb.f > $(BUILD)/netlist/tb.f
+	@$(call NETLIST_SIM,tb_top,$(PNR_NETLIST),$(BUILD)/netlist/test,-f $(BUILD)/netlist/tb.f \
+	  -G LANES=$(PNR_LANES) -DTB_NO_PROBES --seed $(NETLIST_SEED) \
+	  +case=dv/tests/cases/lanes16 +seed=$(NETLIST_SEED) +ready=random:80)
+
+netlist-reset: $(PNR_NETLIST)
+	@$(call NETLIST_SIM,tb_gls_reset,$(PNR_NETLIST),$(BUILD)/netlist/reset,dv/gls/tb_gls_reset.sv)
 
 clean:
 	rm -rf $(BUILD)
