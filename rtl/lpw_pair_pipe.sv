@@ -35,6 +35,8 @@ module lpw_pair_pipe
   logic square_keep;
 
   logic [Dr2Width-1:0] dr2_sum;
+  logic [Dr2Width:0] above_rmin;
+  logic [Dr2Width:0] reach_r0;
 
   // deltas
   always_ff @(posedge clk) begin
@@ -75,9 +77,14 @@ module lpw_pair_pipe
   // dr2 and window
   assign dr2_sum = Dr2Width'(eta_square) + Dr2Width'(phi_square);
 
+  // Each bound is compared through a three-operand sum whose top bit shows dr2
+  // above rmin_sq or at r0_sq and beyond, so the compares run beside the dr2 add.
+  assign above_rmin = (Dr2Width + 1)'(eta_square) + (Dr2Width + 1)'(phi_square) + {1'b0, ~rmin_sq};
+  assign reach_r0 = (Dr2Width + 1)'(eta_square) + (Dr2Width + 1)'(phi_square) + {1'b0, ~r0_sq} + 1'b1;
+
   always_ff @(posedge clk) begin
     dr2  <= dr2_sum;
-    keep <= square_keep && dr2_sum > rmin_sq && dr2_sum < r0_sq;
+    keep <= square_keep && above_rmin[Dr2Width] && !reach_r0[Dr2Width];
   end
 
 endmodule
