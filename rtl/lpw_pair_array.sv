@@ -29,7 +29,8 @@ module lpw_pair_array
   // register stages from the reference inputs to the terms
   localparam int unsigned Latency = 12;
   localparam int unsigned FanoutStages = 2;
-  // the pt squared path joins the lanes at their multiply
+  // the pt squared path joins the lanes at their multiply, through the branch
+  // registers and a copy in each lane
   localparam int unsigned PtJoin = 9;
   localparam int unsigned PtDelay = PtJoin - FanoutStages;
   localparam int unsigned LeafLanes = 4;
@@ -65,7 +66,6 @@ module lpw_pair_array
 
   term_t [PtDelay-1:0][RefsPerCycle-1:0] pt_delay;
   (* keep *) term_t [Branches-1:0][RefsPerCycle-1:0] branch_pt;
-  (* keep *) term_t [Leaves-1:0][RefsPerCycle-1:0] leaf_pt;
 
   target_t [LANES-1:0] targets_held;
   logic target_update;
@@ -161,7 +161,6 @@ module lpw_pair_array
     always_ff @(posedge clk) begin
       leaf_points[leaf] <= branch_points[leaf/BranchLeaves];
       leaf_window[leaf] <= branch_window[leaf/BranchLeaves];
-      leaf_pt[leaf] <= branch_pt[leaf/BranchLeaves];
     end
 
     for (genvar stream = 0; stream < RefsPerCycle; stream++) begin : g_stream
@@ -190,7 +189,7 @@ module lpw_pair_array
         .target_update(target_update),
         .target_next(targets_held[lane]),
         .points(lane_points[lane/LeafLanes]),
-        .pt_sq(leaf_pt[lane/LeafLanes]),
+        .pt_sq(branch_pt[lane/(LeafLanes*BranchLeaves)]),
         .r0_sq(leaf_window[lane/LeafLanes].r0_sq),
         .rmin_sq(leaf_window[lane/LeafLanes].rmin_sq),
         .terms(terms[lane])

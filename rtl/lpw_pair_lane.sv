@@ -12,11 +12,18 @@ module lpw_pair_lane
 );
 
   target_t target;
+  (* keep *) term_t [RefsPerCycle-1:0] lane_pt_sq;
 
   always_ff @(posedge clk) begin
     if (target_update) begin
       target <= target_next;
     end
+  end
+
+  // Each lane keeps its own copy of pt squared, so that no multiply is fed by a
+  // register shared with other lanes.
+  always_ff @(posedge clk) begin
+    lane_pt_sq <= pt_sq;
   end
 
   for (genvar stream = 0; stream < RefsPerCycle; stream++) begin : g_stream
@@ -37,7 +44,7 @@ module lpw_pair_lane
         .clk  (clk),
         .dr2  (dr2),
         .keep (keep),
-        .pt_sq(pt_sq[stream]),
+        .pt_sq(lane_pt_sq[stream]),
         .term (terms[stream])
     );
   end

@@ -10,8 +10,8 @@ module lpw_recip_term
 
   localparam int unsigned LeadWidth = $clog2(Dr2Width);
   localparam int unsigned OperandWidth = TermManWidth + 1;
-  localparam int unsigned DigitBits = 6;
-  localparam int unsigned Digits = (OperandWidth + DigitBits - 1) / DigitBits;
+  localparam int unsigned LowBits = 8;
+  localparam int unsigned HalfWidth = OperandWidth - LowBits;
   localparam int unsigned ProductWidth = 2 * OperandWidth;
   localparam int unsigned KeptWidth = TermManWidth + 2;
 
@@ -31,8 +31,9 @@ module lpw_recip_term
 
   logic [OperandWidth-1:0] pt_operand;
   logic [OperandWidth-1:0] recip_operand;
-  logic [Digits*DigitBits-1:0] recip_digits;
-  logic [Digits-1:0][OperandWidth+DigitBits-1:0] digit_product;
+  logic [1:0][HalfWidth-1:0] pt_halves;
+  logic [1:0][HalfWidth-1:0] recip_halves;
+  logic [1:0][1:0][2*HalfWidth-1:0] half_product;
   logic [ExpWidth-1:0] partial_exp;
   logic partial_keep;
 
@@ -73,21 +74,43 @@ module lpw_recip_term
     recip_keep <= index_keep;
   end
 
-  // mantissa product in three digits of the reciprocal, then their sum
+  // mantissa product as four products of halves, then their sum
   assign pt_operand = {1'b1, pt_sq.man};
   assign recip_operand = {1'b1, recip};
-  assign recip_digits = (Digits * DigitBits)'(recip_operand);
+  assign pt_halves = {
+    HalfWidth'(pt_operand[OperandWidth-1:LowBits]), HalfWidth'(pt_operand[LowBits-1:0])
+  };
+  assign recip_halves = {
+    HalfWidth'(recip_operand[OperandWidth-1:LowBits]), HalfWidth'(recip_operand[LowBits-1:0])
+  };
+
+  // Each product of halves is written as rows of AND gates to be added up, so
+  // that no recoding of one operand comes between the registers and the rows.
+  function automatic logic [2*HalfWidth-1:0] half_multiply(input logic [HalfWidth-1:0] left,
+                                                           input logic [HalfWidth-1:0] right);
+    logic [2*HalfWidth-1:0] total;
+    total = '0;
+    for (int row = 0; row < HalfWidth; row++) begin
+      total = total + ((2 * HalfWidth)'(left & {HalfWidth{right[row]}}) << row);
+    end
+    return total;
+  endfunction
 
   always_ff @(posedge clk) begin
-    for (int digit = 0; digit < Digits; digit++) begin
-      digit_product[digit] <= pt_operand * recip_digits[digit*DigitBits+:DigitBits];
+    for (int pt_half = 0; pt_half < 2; pt_half++) begin
+      for (int recip_half = 0; recip_half < 2; recip_half++) begin
+        half_product[pt_half][recip_half] <=
+            half_multiply(pt_halves[pt_half], recip_halves[recip_half]);
+      end
     end
     partial_exp  <= pt_sq.exp - ExpWidth'(recip_lead);
     partial_keep <= recip_keep;
   end
 
-  assign product = ProductWidth'(digit_product[0]) + (ProductWidth'(digit_product[1]) << DigitBits)
-      + (ProductWidth'(digit_product[2]) << (2 * DigitBits));
+  assign product = ProductWidth'(half_product[0][0])
+      + (ProductWidth'(half_product[0][1]) << LowBits)
+      + (ProductWidth'(half_product[1][0]) << LowBits)
+      + (ProductWidth'(half_product[1][1]) << (2 * LowBits));
 
   always_ff @(posedge clk) begin
     product_top  <= KeptWidth'(product >> (ProductWidth - KeptWidth));
