@@ -7,34 +7,43 @@ module lpw_log2
 );
 
   localparam int unsigned LogFracBits = 16;
-  localparam int unsigned ScaledWidth = ExpWidth + LogFracBits + 1;
   localparam int unsigned RoundShift = LogFracBits - AlphaFracBits;
-  localparam int unsigned ShiftedWidth = ScaledWidth - RoundShift;
+  localparam int unsigned WholeWidth = ExpWidth + 1;
+  localparam int unsigned ShiftedWidth = WholeWidth + AlphaFracBits;
   // the unit constant with the half step of the final rounding folded in
-  localparam logic signed [ScaledWidth-1:0] Offset =
-      ScaledWidth'(LogUnitConst + (1 << (RoundShift - 1)));
+  localparam int unsigned Offset = LogUnitConst + (1 << (RoundShift - 1));
+  localparam logic [LogFracBits:0] OffsetFraction = (LogFracBits + 1)'(Offset % (1 << LogFracBits));
+  localparam logic signed [WholeWidth-1:0] OffsetWhole =
+      WholeWidth'(Offset / (1 << LogFracBits)) - WholeWidth'(ExpBias);
   localparam logic signed [ShiftedWidth-1:0] Upper = ShiftedWidth'(AlphaMax);
   localparam logic signed [ShiftedWidth-1:0] Lower = -ShiftedWidth'(AlphaMax);
 
-  logic [ExpWidth-1:0] unbiased;
-  logic [LogFracBits-1:0] fraction;
-  logic signed [ScaledWidth-1:0] scaled;
+  logic [LogTableBits-1:0] index;
+  // the bits below the alpha fraction are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LogFracBits:0] fraction_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic sum_zero;
+  logic signed [WholeWidth-1:0] exponent;
+  logic fraction_carry;
+  logic [AlphaFracBits-1:0] fraction;
+  logic signed [WholeWidth-1:0] whole;
   logic signed [ShiftedWidth-1:0] shifted;
 
-  // exponent and mantissa table
-  always_comb begin
-    unbiased = sum.exp - ExpWidth'(ExpBias);
-    fraction = lpw_tables_pkg::log9(sum.man[AccManWidth-1-:LogTableBits]);
-  end
+  // The table output takes the low part of the offset at once, and only its carry
+  // reaches the exponent in the next stage, to keep the table and an add apart.
+  assign index = sum.man[AccManWidth-1-:LogTableBits];
+  assign fraction_sum = (LogFracBits + 1)'(lpw_tables_pkg::log9(index)) + OffsetFraction;
 
   always_ff @(posedge clk) begin
     sum_zero <= sum.exp == '0;
-    scaled   <= $signed({unbiased[ExpWidth-1], unbiased, fraction}) + Offset;
+    exponent <= WholeWidth'(sum.exp);
+    {fraction_carry, fraction} <= fraction_sum[LogFracBits:RoundShift];
   end
 
-  // round to q7.9 and limit
-  assign shifted = ShiftedWidth'(scaled >>> RoundShift);
+  // exponent, then round to q7.9 and limit
+  assign whole   = exponent + OffsetWhole + WholeWidth'(fraction_carry);
+  assign shifted = {whole, fraction};
 
   always_ff @(posedge clk) begin
     if (sum_zero) begin
