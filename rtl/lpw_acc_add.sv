@@ -1,80 +1,74 @@
 module lpw_acc_add
   import lpw_pkg::*;
+  import lpw_acc_pkg::*;
 (
-    input  logic clk,
-    input  acc_t a,
-    input  acc_t b,
-    input  logic restart,
-    output acc_t sum
+    input  logic                      clk,
+    input  acc_t                      a,
+    input  acc_t                      b,
+    input  acc_order_t                next_order,
+    output logic                      empty,
+    output logic       [ExpWidth-1:0] base_exp,
+    output logic                      carry,
+    output acc_t                      sum
 );
 
   localparam int unsigned SigWidth = AccManWidth + 1;
-  localparam int unsigned ShiftLimit = SigWidth;
-  localparam int unsigned DiffWidth = ExpWidth + 1;
+  // the low part of the add comes before the register, the high part after it
+  localparam int unsigned LowWidth = 11;
+  localparam int unsigned HighWidth = SigWidth - LowWidth;
 
-  logic a_zero;
-  logic b_zero;
-  logic a_larger;
-  logic b_larger;
-  logic [DiffWidth-1:0] a_minus_b;
-  logic [ExpWidth-1:0] b_minus_a;
-  // kept apart so that each operand gets its own shifter, with no choice ahead of it
-  (* keep *) logic [SigWidth-1:0] a_shifted;
-  (* keep *) logic [SigWidth-1:0] b_shifted;
+  acc_order_t order;
+  // copies of the choice of the larger operand, for its significand, each half
+  // of the smaller significand and the exponent, so that no flop steers them all
+  (* keep *) logic [3:0] a_first;
+
+  logic [SigWidth-1:0] large_sig;
+  logic [SigWidth-1:0] small_sig;
+  logic [SigWidth-1:0] aligned_sig;
 
   logic result_zero;
   logic [ExpWidth-1:0] large_exp;
-  logic [AccManWidth-1:0] large_man;
-  logic [SigWidth-1:0] aligned_sig;
+  logic [HighWidth-1:0] large_high;
+  logic [HighWidth-1:0] aligned_high;
+  logic [LowWidth:0] low_sum;
 
+  logic [HighWidth:0] high_sum;
   logic [SigWidth:0] total;
 
-  // both alignments in parallel with the compare
-  always_comb begin
-    a_zero = a.exp == '0;
-    b_zero = b.exp == '0;
-    a_minus_b = {1'b0, a.exp} - {1'b0, b.exp};
-    b_minus_a = b.exp - a.exp;
-    b_larger = a_minus_b[ExpWidth];
-    a_larger = b_zero || (!a_zero && !b_larger);
-    if (a_minus_b[ExpWidth-1:0] >= ExpWidth'(ShiftLimit)) begin
-      b_shifted = '0;
-    end else begin
-      b_shifted = {1'b1, b.man} >> a_minus_b[ExpWidth-1:0];
-    end
-    if (b_minus_a >= ExpWidth'(ShiftLimit)) begin
-      a_shifted = '0;
-    end else begin
-      a_shifted = {1'b1, a.man} >> b_minus_a;
-    end
-  end
-
-  // a restart takes b as zero, so the result is a
+  // the order of the add, found a cycle ahead
   always_ff @(posedge clk) begin
-    if (restart) begin
-      result_zero <= a_zero;
-      large_exp   <= a.exp;
-      large_man   <= a.man;
-      aligned_sig <= '0;
-    end else begin
-      result_zero <= a_zero && b_zero;
-      large_exp   <= a_larger ? a.exp : b.exp;
-      large_man   <= a_larger ? a.man : b.man;
-      if (a_zero || b_zero) begin
-        aligned_sig <= '0;
-      end else begin
-        aligned_sig <= b_larger ? a_shifted : b_shifted;
-      end
-    end
+    order   <= next_order;
+    a_first <= {4{next_order.a_first}};
   end
 
-  // add and renormalize by at most one bit
-  assign total = {1'b0, 1'b1, large_man} + {1'b0, aligned_sig};
+  // alignment and the low part
+  always_comb begin
+    large_sig = a_first[0] ? {1'b1, a.man} : {1'b1, b.man};
+    small_sig[LowWidth-1:0] = a_first[1] ? b.man[LowWidth-1:0] : a.man[LowWidth-1:0];
+    small_sig[SigWidth-1:LowWidth] = a_first[2] ? {1'b1, b.man[AccManWidth-1:LowWidth]} :
+        {1'b1, a.man[AccManWidth-1:LowWidth]};
+    aligned_sig = order.clear ? '0 : small_sig >> order.distance;
+  end
+
+  always_ff @(posedge clk) begin
+    result_zero <= order.empty;
+    large_exp <= a_first[3] ? a.exp : b.exp;
+    large_high <= large_sig[SigWidth-1:LowWidth];
+    aligned_high <= aligned_sig[SigWidth-1:LowWidth];
+    low_sum <= {1'b0, large_sig[LowWidth-1:0]} + {1'b0, aligned_sig[LowWidth-1:0]};
+  end
+
+  // high part, then renormalize by at most one bit
+  assign high_sum = {1'b0, large_high} + {1'b0, aligned_high} + (HighWidth + 1)'(low_sum[LowWidth]);
+  assign total = {high_sum, low_sum[LowWidth-1:0]};
+  assign empty = result_zero;
+  assign base_exp = large_exp;
+  assign carry = total[SigWidth];
 
   always_ff @(posedge clk) begin
     if (result_zero) begin
       sum <= '0;
-    end else if (total[SigWidth]) begin
+    end else if (carry) begin
       sum.exp <= large_exp + 1'b1;
       sum.man <= total[SigWidth-1:1];
     end else begin

@@ -1,22 +1,24 @@
 module lpw_acc_lane
   import lpw_pkg::*;
+  import lpw_acc_pkg::*;
 #(
     localparam int unsigned Partials = 4
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  term_t [RefsPerCycle-1:0] terms,
-    input  logic                     term_valid,
-    input  logic                     term_first,
-    input  logic                     term_last,
-    output acc_t  [    Partials-1:0] handoff
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  term_t [RefsPerCycle-1:0]               terms,
+    input  logic  [RefsPerCycle-1:0][ExpWidth-1:0] next_exps,
+    input  logic                                   term_valid,
+    input  logic                                   term_first,
+    input  logic                                   term_last,
+    output acc_t  [    Partials-1:0]               handoff
 );
 
   localparam int unsigned TermPad = AccManWidth - TermManWidth;
 
   logic last_delayed;
   logic last_delayed_twice;
-  logic [RefsPerCycle-1:0] fresh;
+  logic fresh_next;
 
   // local copies of the phase marks
   always_ff @(posedge clk or negedge rst_n) begin
@@ -30,21 +32,22 @@ module lpw_acc_lane
   end
 
   // A partial restarts after the last term of a phase and after an idle cycle,
-  // whose term is zero. Both are known a cycle early, so each adder sees a local
-  // flop instead of the broadcast first mark.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fresh <= '1;
-    end else begin
-      fresh <= {RefsPerCycle{term_last || last_delayed || !term_valid}};
-    end
-  end
+  // whose term is zero. Both are known a cycle early, when the order of the add
+  // is found, so no adder reads the broadcast first mark.
+  assign fresh_next = term_last || last_delayed || !term_valid;
 
   for (genvar stream = 0; stream < RefsPerCycle; stream++) begin : g_stream
     acc_t addend;
     acc_t result;
     acc_t even_partial;
     acc_t odd_partial;
+    logic empty;
+    logic [ExpWidth-1:0] base_exp;
+    logic carry;
+    logic next_zero;
+    // kept, so that both are ready when the carry comes and only pick one
+    (* keep *) acc_order_t [1:0] order_by_carry;
+    acc_order_t next_order;
 
     // two partials share the adder and alternate in its two stages
     assign addend = '{exp: terms[stream].exp, man: {terms[stream].man, TermPad'(0)}};
@@ -53,9 +56,30 @@ module lpw_acc_lane
         .clk(clk),
         .a(addend),
         .b(result),
-        .restart(fresh[stream]),
+        .next_order(next_order),
+        .empty(empty),
+        .base_exp(base_exp),
+        .carry(carry),
         .sum(result)
     );
+
+    // The next add pairs the next term with the sum being formed, so its order
+    // is found now, for both outcomes of the renormalization, and the carry picks one.
+    assign next_zero = next_exps[stream] == '0;
+
+    for (genvar renormalized = 0; renormalized < 2; renormalized++) begin : g_order
+      assign order_by_carry[renormalized] = acc_order(
+          next_exps[stream],
+          1'b0,
+          base_exp,
+          1'(renormalized),
+          next_zero,
+          empty || (renormalized == 1 && base_exp == '1),
+          fresh_next
+      );
+    end
+
+    assign next_order = carry ? order_by_carry[1] : order_by_carry[0];
 
     // hand-off of the even partial, then the odd one
     always_ff @(posedge clk) begin
@@ -74,6 +98,7 @@ module lpw_acc_lane
 `ifndef SYNTHESIS
   logic valid_delayed;
   logic first_delayed;
+  logic fresh;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -85,6 +110,7 @@ module lpw_acc_lane
 
   always_ff @(posedge clk) begin
     first_delayed <= term_first;
+    fresh <= fresh_next;
   end
 
   a_last_spacing :
@@ -94,11 +120,14 @@ module lpw_acc_lane
   for (genvar stream = 0; stream < RefsPerCycle; stream++) begin : g_check
     a_restart_at_first :
     assert property (@(posedge clk) disable iff (!rst_n)
-        term_first || first_delayed |-> fresh[stream] || g_stream[stream].result.exp == '0);
+        term_first || first_delayed |-> fresh || g_stream[stream].result.exp == '0);
+    a_fresh_restarts :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fresh |-> g_stream[stream].u_add.order.a_first && g_stream[stream].u_add.order.clear);
   end
   a_no_fresh_in_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
-      term_valid && valid_delayed && !term_first && !first_delayed |-> fresh == '0);
+      term_valid && valid_delayed && !term_first && !first_delayed |-> !fresh);
 `endif
 
 endmodule

@@ -1,18 +1,20 @@
 module lpw_accum_log
   import lpw_pkg::*;
+  import lpw_acc_pkg::*;
 #(
     parameter int unsigned LANES = 64
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic                                term_ctx_valid,
-    input ctx_t                                term_ctx,
-    input logic                                term_valid,
-    input logic                                term_phase,
-    input logic                                term_first,
-    input logic                                term_last,
-    input term_t [LANES-1:0][RefsPerCycle-1:0] terms,
+    input logic                                              term_ctx_valid,
+    input ctx_t                                              term_ctx,
+    input logic                                              term_valid,
+    input logic                                              term_phase,
+    input logic                                              term_first,
+    input logic                                              term_last,
+    input term_t [LANES-1:0][RefsPerCycle-1:0]               terms,
+    input logic  [LANES-1:0][RefsPerCycle-1:0][ExpWidth-1:0] next_exps,
 
     output logic                                              alpha_ctx_valid,
     output ctx_t                                              alpha_ctx,
@@ -50,6 +52,8 @@ module lpw_accum_log
   (* keep *) logic [AlphaGroupSize-1:0][AlphaGroupWidth-1:0] slot_group;
 
   acc_t [AlphaGroupSize-1:0][Partials-1:0] selected;
+  acc_t [AlphaGroupSize-1:0][Partials-1:0] chosen;
+  acc_order_t [AlphaGroupSize-1:0][Partials/2-1:0] chosen_orders;
   logic [MergeLatency-1:0] valid_pipe;
   logic [MergeLatency-1:0] phase_pipe;
   logic [MergeLatency-1:0][AlphaGroupWidth-1:0] group_pipe;
@@ -60,6 +64,7 @@ module lpw_accum_log
         .clk(clk),
         .rst_n(rst_n),
         .terms(terms[lane]),
+        .next_exps(next_exps[lane]),
         .term_valid(term_valid),
         .term_first(term_first),
         .term_last(term_last),
@@ -133,6 +138,29 @@ module lpw_accum_log
     end
   end
 
+  // order of the first adds of the merger, from the same lanes
+  always_comb begin
+    for (int slot = 0; slot < AlphaGroupSize; slot++) begin
+      chosen[slot] = handoff[slot_group[slot]*AlphaGroupSize+slot];
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < AlphaGroupSize; slot++) begin
+      for (int pair = 0; pair < Partials / 2; pair++) begin
+        chosen_orders[slot][pair] = acc_order(
+          chosen[slot][2*pair].exp,
+          1'b0,
+          chosen[slot][2*pair+1].exp,
+          1'b0,
+          chosen[slot][2*pair].exp == '0,
+          chosen[slot][2*pair+1].exp == '0,
+          1'b0
+        );
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_pipe <= '0;
@@ -150,6 +178,7 @@ module lpw_accum_log
     lpw_merge_lane u_merge (
         .clk(clk),
         .partials(selected[slot]),
+        .next_pair_orders(chosen_orders[slot]),
         .alpha(alphas[slot])
     );
   end

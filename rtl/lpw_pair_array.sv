@@ -15,13 +15,14 @@ module lpw_pair_array
     input logic                       ref_phase,
     input ref_t    [RefsPerCycle-1:0] refs,
 
-    output logic                                term_ctx_valid,
-    output ctx_t                                term_ctx,
-    output logic                                term_valid,
-    output logic                                term_phase,
-    output logic                                term_first,
-    output logic                                term_last,
-    output term_t [LANES-1:0][RefsPerCycle-1:0] terms
+    output logic                                              term_ctx_valid,
+    output ctx_t                                              term_ctx,
+    output logic                                              term_valid,
+    output logic                                              term_phase,
+    output logic                                              term_first,
+    output logic                                              term_last,
+    output logic  [LANES-1:0][RefsPerCycle-1:0][ExpWidth-1:0] next_exps,
+    output term_t [LANES-1:0][RefsPerCycle-1:0]               terms
 );
 
   localparam int unsigned PhaseCycles = LANES / RefsPerCycle;
@@ -192,6 +193,7 @@ module lpw_pair_array
         .pt_sq(branch_pt[lane/(LeafLanes*BranchLeaves)]),
         .r0_sq(leaf_window[lane/LeafLanes].r0_sq),
         .rmin_sq(leaf_window[lane/LeafLanes].rmin_sq),
+        .next_exps(next_exps[lane]),
         .terms(terms[lane])
     );
   end

@@ -1,14 +1,15 @@
 module lpw_pair_lane
   import lpw_pkg::*;
 (
-    input  logic                       clk,
-    input  logic                       target_update,
-    input  target_t                    target_next,
-    input  target_t [RefsPerCycle-1:0] points,
-    input  term_t   [RefsPerCycle-1:0] pt_sq,
-    input  logic    [    Dr2Width-1:0] r0_sq,
-    input  logic    [    Dr2Width-1:0] rmin_sq,
-    output term_t   [RefsPerCycle-1:0] terms
+    input  logic                                     clk,
+    input  logic                                     target_update,
+    input  target_t                                  target_next,
+    input  target_t [RefsPerCycle-1:0]               points,
+    input  term_t   [RefsPerCycle-1:0]               pt_sq,
+    input  logic    [    Dr2Width-1:0]               r0_sq,
+    input  logic    [    Dr2Width-1:0]               rmin_sq,
+    output logic    [RefsPerCycle-1:0][ExpWidth-1:0] next_exps,
+    output term_t   [RefsPerCycle-1:0]               terms
 );
 
   target_t target;
@@ -41,11 +42,12 @@ module lpw_pair_lane
     );
 
     lpw_recip_term u_term (
-        .clk  (clk),
-        .dr2  (dr2),
-        .keep (keep),
+        .clk(clk),
+        .dr2(dr2),
+        .keep(keep),
         .pt_sq(lane_pt_sq[stream]),
-        .term (terms[stream])
+        .next_exp(next_exps[stream]),
+        .term(terms[stream])
     );
   end
 

@@ -5,6 +5,7 @@ module lpw_recip_term
     input  logic  [Dr2Width-1:0] dr2,
     input  logic                 keep,
     input  term_t                pt_sq,
+    output logic  [ExpWidth-1:0] next_exp,
     output term_t                term
 );
 
@@ -39,8 +40,9 @@ module lpw_recip_term
 
   logic [ProductWidth-1:0] product;
   logic [KeptWidth-1:0] product_top;
-  logic [ExpWidth-1:0] product_exp;
   logic product_keep;
+  // kept apart so that the decrement is ready before the top bit of the product
+  (* keep *) logic [ExpWidth-1:0] lower_exp;
 
   // leading one of dr2
   always_comb begin
@@ -112,21 +114,30 @@ module lpw_recip_term
       + (ProductWidth'(half_product[1][0]) << LowBits)
       + (ProductWidth'(half_product[1][1]) << (2 * LowBits));
 
+  // The exponent is final a cycle ahead of the term, so that the accumulator can
+  // order its next add while the current one is still being formed.
+  assign lower_exp = partial_exp - 1'b1;
+
   always_ff @(posedge clk) begin
     product_top  <= KeptWidth'(product >> (ProductWidth - KeptWidth));
-    product_exp  <= partial_exp;
     product_keep <= partial_keep;
+    if (!partial_keep) begin
+      next_exp <= '0;
+    end else if (product[ProductWidth-1]) begin
+      next_exp <= partial_exp;
+    end else begin
+      next_exp <= lower_exp;
+    end
   end
 
   // normalize and pack
   always_ff @(posedge clk) begin
+    term.exp <= next_exp;
     if (!product_keep) begin
-      term <= '0;
+      term.man <= '0;
     end else if (product_top[KeptWidth-1]) begin
-      term.exp <= product_exp;
       term.man <= product_top[KeptWidth-2:1];
     end else begin
-      term.exp <= product_exp - 1'b1;
       term.man <= product_top[KeptWidth-3:0];
     end
   end

@@ -64,6 +64,7 @@ module lpw_top
   logic term_phase;
   logic term_first;
   logic term_last;
+  logic [LANES-1:0][RefsPerCycle-1:0][ExpWidth-1:0] next_exps;
   term_t [LANES-1:0][RefsPerCycle-1:0] terms;
 
   // alphas
@@ -143,6 +144,7 @@ module lpw_top
       .term_phase(term_phase),
       .term_first(term_first),
       .term_last(term_last),
+      .next_exps(next_exps),
       .terms(terms)
   );
 
@@ -158,6 +160,7 @@ module lpw_top
       .term_first(term_first),
       .term_last(term_last),
       .terms(terms),
+      .next_exps(next_exps),
       .alpha_ctx_valid(alpha_ctx_valid),
       .alpha_ctx(alpha_ctx),
       .alpha_valid(alpha_valid),

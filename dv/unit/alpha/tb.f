@@ -1,5 +1,6 @@
 rtl/lpw_pkg.sv
 rtl/lpw_tables_pkg.sv
+rtl/lpw_acc_pkg.sv
 rtl/lpw_pair_pipe.sv
 rtl/lpw_recip_term.sv
 rtl/lpw_pair_lane.sv

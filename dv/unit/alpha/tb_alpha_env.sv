@@ -35,6 +35,7 @@ module tb_alpha_env
   logic term_phase;
   logic term_first;
   logic term_last;
+  logic [LANES-1:0][RefsPerCycle-1:0][ExpWidth-1:0] next_exps;
   term_t [LANES-1:0][RefsPerCycle-1:0] terms;
 
   logic alpha_ctx_valid;
@@ -82,6 +83,7 @@ module tb_alpha_env
       .term_phase(term_phase),
       .term_first(term_first),
       .term_last(term_last),
+      .next_exps(next_exps),
       .terms(terms)
   );
 
@@ -97,6 +99,7 @@ module tb_alpha_env
       .term_first(term_first),
       .term_last(term_last),
       .terms(terms),
+      .next_exps(next_exps),
       .alpha_ctx_valid(alpha_ctx_valid),
       .alpha_ctx(alpha_ctx),
       .alpha_valid(alpha_valid),
@@ -245,8 +248,8 @@ module tb_alpha_env
         set_window(index, 4727, 5);
         for (int phase = 0; phase < 2; phase++) begin
           for (int slot = 0; slot < LANES; slot++) begin
-            place(index, phase, slot, pick(-20, 20), slot % 2 == 1 ? pick(700, 719) : pick(-720, -700),
-                  log_uniform_pt(0, 16), 1);
+            place(index, phase, slot, pick(-20, 20), slot % 2 == 1 ? pick(700, 719) : pick(
+                  -720, -700), log_uniform_pt(0, 16), 1);
           end
         end
       end
