@@ -158,10 +158,11 @@ is fixed by the schedule, and the receiving unit checks it with assertions.
      - ingest, statistics, weight, egress
      - Slots ``4g`` to ``4g + 3`` of one class (valid, region, word): charged
        from 123, neutral from 139, one group a cycle.
-   * - ``term_*``, ``terms``
+   * - ``term_*``, ``terms``, ``next_exps``
      - pair array, accumulate and log
      - Two terms a lane a cycle for references ``2c`` and ``2c + 1``, with
-       the first and last cycle of each phase marked.
+       the first and last cycle of each phase marked. ``next_exps`` carries
+       the exponents of the terms of the next cycle.
    * - ``alpha_ctx_valid``, ``alpha_ctx``
      - accumulate and log, statistics
      - Token at 142.
@@ -213,11 +214,18 @@ Pair array
 ~~~~~~~~~~
 
 ``LANES`` target lanes, each with two pair pipelines, and a broadcast of two
-references a cycle through registered, replicated fan-out. Each pipeline forms
-the deltas, wraps delta-phi, rejects deltas of 256 or more before the squares,
-squares each delta in its own stage, sums, applies the window, normalizes
-``dr2`` by its leading zeros, reads ``RECIP7`` and multiplies by the pt
-squared mantissa. The output is a term or zero.
+references a cycle through registered, replicated fan-out. Each lane keeps its
+own copy of the pt squared of both references, so that no multiply reads a
+register shared with other lanes. Each pipeline forms the deltas, wraps
+delta-phi, rejects deltas of 256 or more before the squares, squares each
+delta in its own stage and sums the squares. The window is applied in the same
+stage, with each bound compared through a three-operand sum of the squares and
+the bound, so the compares do not wait for the sum. The pipeline then
+normalizes ``dr2`` by its leading zeros, reads ``RECIP7`` and multiplies by
+the pt squared mantissa as four products of halves, each written as rows of
+AND gates, which the next stage adds. The exponent of the term is final one
+stage before the term and is sent a cycle ahead of it (``next_exps``). The
+output is a term or zero.
 
 Accumulate and log
 ~~~~~~~~~~~~~~~~~~
@@ -225,12 +233,26 @@ Accumulate and log
 Each lane keeps four partial sums. Term stream 0 alternates between partials
 0 and 1 and stream 1 between 2 and 3, so each partial takes a term every
 second cycle, and the float add has a two-cycle loop. All terms are positive,
-so the add needs alignment and at most a one-bit renormalization. At a phase
-end the partials are copied to a hand-off register so the lane starts the next
-phase at once. Each lane starts a phase's partials again from a flag of its
-own, so that no phase marker fans out to every adder. A shared merger takes
-eight lanes a cycle, adds the partials in
-two levels and forms alpha with ``LOG9`` and the unit constant.
+so the add needs alignment and at most a one-bit renormalization.
+
+The exponent compare is kept out of the loop. While the second stage forms a
+sum, the order of the next add is found from that sum's exponent and the
+exponent of the next term, which the pair array sends a cycle early. The order
+tells which operand is larger, how far apart the two are, and whether the
+smaller one is dropped because an operand is zero or the partial starts again.
+It is found for both outcomes of the renormalization, and the carry picks one.
+The first stage then only aligns the smaller operand and adds the low eleven
+bits, and the second adds the high bits and renormalizes. A partial starts
+again after the last term of a phase and after an idle cycle, whose term is
+zero.
+
+At a phase end the partials are copied to a hand-off register so the lane
+starts the next phase at once. A shared merger takes eight lanes a cycle and
+adds the partials in two levels with the same adder. The order of the first
+level is found from the chosen hand-off registers, and that of the second from
+the first level's sums, for each outcome of their renormalizations. Alpha
+takes two stages. The first reads ``LOG9`` and adds the low part of the unit
+constant, and the second adds the exponent and applies the limits.
 
 Pile-up statistics
 ~~~~~~~~~~~~~~~~~~
