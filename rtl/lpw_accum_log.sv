@@ -211,6 +211,19 @@ module lpw_accum_log
 
   a_handoff_before_issue :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> last_before == '0);
+  logic [LANES-1:0][RefsPerCycle-1:0][ExpWidth-1:0] next_exps_before;
+
+  always_ff @(posedge clk) begin
+    next_exps_before <= next_exps;
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_check
+    for (genvar stream = 0; stream < RefsPerCycle; stream++) begin : g_stream
+      a_exp_sent_ahead :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          terms[lane][stream].exp == next_exps_before[lane][stream]);
+    end
+  end
 `endif
 
 endmodule
