@@ -89,9 +89,9 @@ module lpw_apb_formal
 
   always_ff @(posedge pclk) begin
     pwrite <= next_pwrite;
-    paddr <= next_paddr;
+    paddr  <= next_paddr;
     pwdata <= next_pwdata;
-    pstrb <= next_pstrb;
+    pstrb  <= next_pstrb;
   end
 
   always @* begin

@@ -89,7 +89,7 @@ module lpw_apb_props
 
   always_ff @(posedge clk) begin
     if (reg_valid) begin
-      perform_mark <= !perform_mark;
+      perform_mark  <= !perform_mark;
       perform_rdata <= reg_req.write ? '0 : reg_rsp.rdata;
       perform_error <= reg_rsp.error;
     end
@@ -142,8 +142,7 @@ module lpw_apb_props
     if (presetn_async) begin
       // a good answer is the result of this access
       if (pready && !pslverr) begin
-        assert (access_issued && performed && !perform_error &&
-                prdata == perform_rdata);
+        assert (access_issued && performed && !perform_error && prdata == perform_rdata);
       end
 
       // PREADY only in the access phase

@@ -63,7 +63,7 @@ module lpw_egress_formal
   // The egress moves words without reading them, except for the pv flag, so one free
   // data bit per word is enough to tell the tracked word from every other.
   always_comb begin
-    copies = '0;
+    copies   = '0;
     neutrals = '0;
     for (int k = 0; k < CopyWidth; k++) begin
       copies[k].valid = copy_occupied[k];

@@ -106,8 +106,13 @@ module lpw_egress_props
   end
 `else
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(m_axis_tdata) &&
-      $stable(m_axis_tlast) && $stable(m_axis_tuser));
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tlast
+  ) && $stable(
+      m_axis_tuser
+  ));
   assert property (@(posedge clk) disable iff (!rst_n) held <= 2'd2);
   assert property (@(posedge clk) disable iff (!rst_n) occupancy == held);
   assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> held != 2'd0);

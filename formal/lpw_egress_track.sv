@@ -140,8 +140,8 @@ module lpw_egress_track
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       kept_count <= '0;
-      out_count <= '0;
-      out_beat <= '0;
+      out_count  <= '0;
+      out_beat   <= '0;
     end else begin
       if (claim_valid && keep) begin
         kept_count <= kept_count + 1'b1;
@@ -234,7 +234,8 @@ module lpw_egress_track
       if (taken && current) assert (m_axis_tlast == (out_beat == last_beat));
 
       // every kept word leaves once, at its position
-      if (taken && current && present && out_beat == position[PosWidth-1:1]) assert (beat_word == word);
+      if (taken && current && present && out_beat == position[PosWidth-1:1])
+        assert (beat_word == word);
 
       // an odd or empty event pads with zero
       if (taken && current && out_beat == last_beat && (words[0] || words == '0)) begin

@@ -39,10 +39,10 @@ module lpw_counter #(
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) clear |=> value == WIDTH'($past(step)));
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !clear |=> value == $past(value) + WIDTH'($past(step)));
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snapshot |=> snapshot_value == $past(value));
+  assert property (@(posedge clk) disable iff (!rst_n) !clear |=> value == $past(
+      value + WIDTH'(step)
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) snapshot |=> snapshot_value == $past(value));
   assert property (@(posedge clk) disable iff (!rst_n) !snapshot |=> $stable(snapshot_value));
 `endif
 

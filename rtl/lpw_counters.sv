@@ -95,8 +95,10 @@ module lpw_counters
   end
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n)
-      snapshot_seq == $past(snapshot_seq) + SnapshotSeqWidth'($past(snapshot)));
+  assert property (@(posedge clk) disable iff (!rst_n) snapshot |=> snapshot_seq == $past(
+      snapshot_seq + 1'b1
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) !snapshot |=> $stable(snapshot_seq));
 
   // the sums of an event fit the step
   assert property (@(posedge clk) disable iff (!rst_n)

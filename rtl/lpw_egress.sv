@@ -318,7 +318,7 @@ module lpw_egress
       end
       if (read_now) begin
         m_axis_tvalid <= 1'b1;
-        m_axis_tlast <= read_final;
+        m_axis_tlast  <= read_final;
         if (read_final) begin
           readable[read_pointer] <= 1'b0;
           read_pointer <= !read_pointer;

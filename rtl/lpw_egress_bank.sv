@@ -5,9 +5,9 @@ module lpw_egress_bank #(
 ) (
     input logic clk,
 
-    input logic                 write,
-    input logic [ROW_WIDTH-1:0] write_row,
-    input word_t                write_word,
+    input logic                  write,
+    input logic  [ROW_WIDTH-1:0] write_row,
+    input word_t                 write_word,
 
     input  logic  [ROW_WIDTH-1:0] read_row,
     output word_t                 read_word

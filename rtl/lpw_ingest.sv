@@ -233,9 +233,9 @@ module lpw_ingest
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       meta_truncated <= '0;
-      meta_overlong  <= '0;
-      meta_charged   <= '0;
-      meta_neutral   <= '0;
+      meta_overlong <= '0;
+      meta_charged <= '0;
+      meta_neutral <= '0;
       meta_charged_input <= '0;
       meta_neutral_input <= '0;
     end else begin
@@ -266,9 +266,9 @@ module lpw_ingest
 
       if (first_beat) begin
         meta_truncated[!fill_buffer] <= 1'b0;
-        meta_overlong[!fill_buffer]  <= 1'b0;
-        meta_charged[!fill_buffer]   <= '0;
-        meta_neutral[!fill_buffer]   <= '0;
+        meta_overlong[!fill_buffer] <= 1'b0;
+        meta_charged[!fill_buffer] <= '0;
+        meta_neutral[!fill_buffer] <= '0;
         meta_charged_input[!fill_buffer] <= '0;
         meta_neutral_input[!fill_buffer] <= '0;
       end
@@ -351,13 +351,13 @@ module lpw_ingest
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_count <= '0;
+      beat_count   <= '0;
       class_buffer <= 1'b0;
-      square_req <= '0;
+      square_req   <= '0;
     end else begin
-      beat_count <= count_next;
+      beat_count   <= count_next;
       class_buffer <= in_buffer;
-      square_req <= class_req;
+      square_req   <= class_req;
     end
   end
 

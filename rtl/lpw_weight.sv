@@ -25,9 +25,9 @@ module lpw_weight
     output logic claim_valid,
     output ctx_t claim_ctx,
 
-    output logic                                neutral_valid,
-    output logic          [AlphaGroupWidth-1:0] neutral_group,
-    output neutral_out_t  [ AlphaGroupSize-1:0] neutrals
+    output logic                               neutral_valid,
+    output logic         [AlphaGroupWidth-1:0] neutral_group,
+    output neutral_out_t [ AlphaGroupSize-1:0] neutrals
 );
 
   localparam int unsigned Groups = LANES / AlphaGroupSize;

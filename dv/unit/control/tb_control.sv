@@ -387,14 +387,14 @@ module tb_control;
     retire_t r;
     r = retire_valid ? retire : '0;
     m_step = '0;
-    m_step[0]  = 32'(retire_valid);
-    m_step[1]  = 32'(r.event_out);
-    m_step[2]  = 32'(r.event_dropped);
-    m_step[3]  = 32'(r.event_overlong);
-    m_step[4]  = 32'(r.event_truncated);
-    m_step[5]  = 32'(ingest_count.bad_type);
-    m_step[8]  = 32'(r.charged_input.total) + 32'(ingest_count.charged_discard);
-    m_step[9]  = 32'(ingest_count.charged_discard);
+    m_step[0] = 32'(retire_valid);
+    m_step[1] = 32'(r.event_out);
+    m_step[2] = 32'(r.event_dropped);
+    m_step[3] = 32'(r.event_overlong);
+    m_step[4] = 32'(r.event_truncated);
+    m_step[5] = 32'(ingest_count.bad_type);
+    m_step[8] = 32'(r.charged_input.total) + 32'(ingest_count.charged_discard);
+    m_step[9] = 32'(ingest_count.charged_discard);
     m_step[10] = 32'(r.charged_input.truncated);
     m_step[11] = 32'(r.charged_input.bad_phi);
     m_step[12] = 32'(r.charged_pileup);
@@ -447,8 +447,8 @@ module tb_control;
         addr  = dut.reg_req.addr;
         wdata = dut.reg_req.wdata;
         strb  = dut.reg_req.strb;
-        model_access(write, addr, wdata, strb, starting, start_bank, err, rdata, do_apply,
-                     do_clear, do_snapshot);
+        model_access(write, addr, wdata, strb, starting, start_bank, err, rdata, do_apply, do_clear,
+                     do_snapshot);
         write_ok = write && !err;
         if (abandoned.active && abandoned.performed == 0 && abandoned.write == write &&
             abandoned.addr == addr && (!write || (abandoned.wdata == wdata &&
@@ -677,8 +677,8 @@ module tb_control;
 
   // the candidates of one class in an event: stored ones passed or kept, the rest
   // pile-up or cut, and the open beats' truncated and illegal-phi ones
-  function automatic void random_class(output input_count_t input_counts,
-                                      output int unsigned rest, output int unsigned passed);
+  function automatic void random_class(output input_count_t input_counts, output int unsigned rest,
+                                       output int unsigned passed);
     int unsigned stored;
     if ($urandom_range(0, 15) == 0) begin
       stored = 64;
@@ -755,7 +755,9 @@ module tb_control;
           ingest_count_t beat;
           beat = '0;
           for (int w = 0; w < 2; w++) begin
-            case ($urandom_range(0, 3))
+            case ($urandom_range(
+                0, 3
+            ))
               0: beat.charged_discard++;
               1: beat.neutral_discard++;
               2: beat.bad_type++;

@@ -335,8 +335,8 @@ task automatic read_counters(output counter_set_t values);
 endtask
 
 task automatic check_balance(input counter_set_t v, input string what);
-  check(v[0] == v[1] + v[2], $sformatf("%s: EVENTS_IN 0x%08h, out and dropped 0x%08h", what, v[0],
-                                       v[1] + v[2]));
+  check(v[0] == v[1] + v[2], $sformatf(
+        "%s: EVENTS_IN 0x%08h, out and dropped 0x%08h", what, v[0], v[1] + v[2]));
   check(v[8] == v[9] + v[10] + v[11] + v[12] + v[13] + v[14], $sformatf(
         "%s: CH_IN 0x%08h does not balance", what, v[8]));
   check(v[16] == v[17] + v[18] + v[19] + v[20] + v[21] + v[22], $sformatf(
@@ -463,8 +463,8 @@ task automatic test_wrap();
   check_balance(values, "after the wrap");
   foreach (preload[slot]) begin
     if (preload[slot] > 32'h8000_0000) begin
-      check(values[slot] < preload[slot], $sformatf("counter %0d did not wrap: 0x%08h", slot,
-                                                    values[slot]));
+      check(values[slot] < preload[slot], $sformatf(
+            "counter %0d did not wrap: 0x%08h", slot, values[slot]));
     end
   end
   traffic = 0;

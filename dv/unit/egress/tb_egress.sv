@@ -99,7 +99,7 @@ module tb_egress
     counts.truncated = EventCountWidth'((stored == LANES && pick(2) == 0) ? pick(spare + 1) : 0);
     spare -= int'(counts.truncated);
     counts.bad_phi = EventCountWidth'((pick(4) == 0) ? pick(spare + 1) : pick(3));
-    counts.total = EventCountWidth'(stored + int'(counts.truncated) + int'(counts.bad_phi));
+    counts.total   = EventCountWidth'(stored + int'(counts.truncated) + int'(counts.bad_phi));
     return counts;
   endfunction
 
@@ -237,7 +237,7 @@ module tb_egress
     int kept;
     pileup = 0;
     passed = 0;
-    kept = 0;
+    kept   = 0;
     for (int i = 0; i < LANES; i++) begin
       if (events[e].charged_valid[i] && !events[e].charged_word[i].pv) pileup++;
       if (events[e].charged_valid[i] && events[e].charged_word[i].pv) passed++;

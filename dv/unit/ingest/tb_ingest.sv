@@ -423,18 +423,28 @@ module tb_ingest
       if (int'(ctx.charged_input.total) != ev.charged_in ||
           int'(ctx.charged_input.truncated) != ev.charged_truncated ||
           int'(ctx.charged_input.bad_phi) != ev.charged_bad_phi) begin
-        fail($sformatf("ctx.charged_input %0d/%0d/%0d, expected %0d/%0d/%0d",
-                       ctx.charged_input.total, ctx.charged_input.truncated,
-                       ctx.charged_input.bad_phi, ev.charged_in, ev.charged_truncated,
-                       ev.charged_bad_phi));
+        fail($sformatf(
+             "ctx.charged_input %0d/%0d/%0d, expected %0d/%0d/%0d",
+             ctx.charged_input.total,
+             ctx.charged_input.truncated,
+             ctx.charged_input.bad_phi,
+             ev.charged_in,
+             ev.charged_truncated,
+             ev.charged_bad_phi
+             ));
       end
       if (int'(ctx.neutral_input.total) != ev.neutral_in ||
           int'(ctx.neutral_input.truncated) != ev.neutral_truncated ||
           int'(ctx.neutral_input.bad_phi) != ev.neutral_bad_phi) begin
-        fail($sformatf("ctx.neutral_input %0d/%0d/%0d, expected %0d/%0d/%0d",
-                       ctx.neutral_input.total, ctx.neutral_input.truncated,
-                       ctx.neutral_input.bad_phi, ev.neutral_in, ev.neutral_truncated,
-                       ev.neutral_bad_phi));
+        fail($sformatf(
+             "ctx.neutral_input %0d/%0d/%0d, expected %0d/%0d/%0d",
+             ctx.neutral_input.total,
+             ctx.neutral_input.truncated,
+             ctx.neutral_input.bad_phi,
+             ev.neutral_in,
+             ev.neutral_truncated,
+             ev.neutral_bad_phi
+             ));
       end
       if (ev.charged_in > max_input) max_input = ev.charged_in;
       if (ev.neutral_in > max_input) max_input = ev.neutral_in;
@@ -641,8 +651,9 @@ module tb_ingest
     check_counts();
     if (tlast85_seen < 2) fail($sformatf("only %0d events with tlast at cycle 85", tlast85_seen));
     if (max_input != WordsPerBeat * SlotCycles)
-      fail($sformatf("largest class count of an event %0d, expected %0d", max_input,
-                     WordsPerBeat * SlotCycles));
+      fail($sformatf(
+           "largest class count of an event %0d, expected %0d", max_input, WordsPerBeat * SlotCycles
+           ));
 
     // reset in mid-event, a beat waits on the first cycle after it
     random_event(30, 0);

@@ -192,7 +192,7 @@ module tb_stats;
     int value;
     case (mode)
       ModeOneBin: value = centre + region;
-      ModeClamp:  value = chance(50) ? rand_range(-32767, -20000) : rand_range(20000, 32767);
+      ModeClamp: value = chance(50) ? rand_range(-32767, -20000) : rand_range(20000, 32767);
       default: begin
         value = centre + region * 300;
         for (int i = 0; i < 4; i++) value += rand_range(-spread, spread);
