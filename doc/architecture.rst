@@ -238,8 +238,9 @@ so the add needs alignment and at most a one-bit renormalization.
 The exponent compare is kept out of the loop. While the second stage forms a
 sum, the order of the next add is found from that sum's exponent and the
 exponent of the next term, which the pair array sends a cycle early. The order
-tells which operand is larger, how far apart the two are, and whether the
-smaller one is dropped because an operand is zero or the partial starts again.
+tells which operand is larger, how far apart the two are, and whether one is
+dropped. A zero operand is dropped, and when the partial starts again the
+partial is dropped whatever its size, so the sum equals the term.
 It is found for both outcomes of the renormalization, and the carry picks one.
 The first stage then only aligns the smaller operand and adds the low eleven
 bits, and the second adds the high bits and renormalizes. A partial starts
@@ -247,7 +248,9 @@ again after the last term of a phase and after an idle cycle, whose term is
 zero.
 
 At a phase end the partials are copied to a hand-off register so the lane
-starts the next phase at once. A shared merger takes eight lanes a cycle and
+starts the next phase at once. The copy is taken on the lane's own last-term
+marker, not at a fixed cycle, because with fewer lanes the partials restart in
+the idle cycles that follow the phase. A shared merger takes eight lanes a cycle and
 adds the partials in two levels with the same adder. The order of the first
 level is found from the chosen hand-off registers, and that of the second from
 the first level's sums, for each outcome of their renormalizations. Alpha

@@ -306,3 +306,33 @@ interface specification.
        rising ``pready``, which edge is not specified, and the snapshot equals
        the counters at that edge.
      - ``snapshot``, ``snapshot_random``
+
+The schedule of the retimed units was reviewed in the same way, on the
+documents only. Both findings were faults of the description, and the RTL
+already behaved as the fix states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 8 26 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - SR-7
+     - As worded, a restart dropped the smaller operand, so a large charged
+       partial would survive into an empty-cone neutral of the same lane and
+       give a charged alpha instead of the sentinel.
+     - high
+     - A restart drops the partial whatever its size. The accumulator
+       asserts that every restart takes the term first and clears the
+       partial.
+     - ``tb_alpha``, ``corners`` (cone with no primary-vertex charged
+       particle)
+   * - SR-8
+     - With 16 lanes the partials restart in the idle cycles after a phase,
+       so a hand-off at the fixed cycle 134 would copy zeros.
+     - low
+     - The hand-off is taken on the lane's last-term marker.
+     - ``lanes16``, ``lanes16_stall``
