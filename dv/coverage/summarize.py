@@ -240,16 +240,19 @@ def main():
     # merge of every test that passed
     tests = plan_rows(args.run)
     inputs = []
+    passed = set()
     for name, _ in tests:
         result = (args.run / name / "result")
         result = result.read_text().strip() if result.is_file() else "fail no result"
         data = args.run / name / "coverage.dat"
         if result != "pass":
-            skipped.append(f"test {name}: {result}, so its coverage is not merged")
+            skipped.append(f"test {name}: {result}, so neither its coverage nor its cover "
+                           "points are counted")
         elif not data.is_file():
             failed.append(f"test {name}: no coverage data {data}")
         else:
             inputs.append(str(data))
+            passed.add(name)
     if not inputs:
         raise Failure("no coverage data to merge")
     merged_path = args.out / "merged.dat"
@@ -293,10 +296,10 @@ def main():
     if branch_total < GOAL:
         failed.append(f"branch coverage {branch_total:.1f}% is below {GOAL:.0f}%")
 
-    # cover points of the test plan
-    top_tests = [name for name, top in tests if top == "tb_top"]
+    # cover points of the test plan, from the top-level tests that passed
+    top_tests = [name for name, top in tests if top == "tb_top" and name in passed]
     if not top_tests:
-        failed.append("no top-level test in the run, so no cover point can be checked")
+        failed.append("no top-level test passed, so no cover point can be checked")
     counts, problems = read_cover_counts(args.run, top_tests)
     failed += problems
     cover_report = []
