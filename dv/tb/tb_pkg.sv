@@ -371,6 +371,10 @@ package tb_pkg;
           reset_word = "";
           items = $sscanf(line, "%s %s %d %s %d %d", token, which, rec.idle, reset_word, rec.phase,
                           rec.cycles);
+          // a record without a reset gives EOF instead of 3 in Verilator, so that form
+          // is read again on its own
+          if (items != 6 && reset_word == "")
+            items = $sscanf(line, "%s %s %d", token, which, rec.idle);
           if (items == 3) items = 1;
           else if (items == 6 && reset_word == "apb" && rec.cycles > 0) items = 1;
           else items = 0;
