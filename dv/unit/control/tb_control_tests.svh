@@ -430,9 +430,12 @@ task automatic test_counters();
   read_counters(after_clear);
   check_balance(after_clear, "snapshot after a clear");
 
-  // an apply refused takes the clear and the snapshot of its write with it
+  // an apply refused takes the clear and the snapshot of its write with it. Random first
+  // beats stop meanwhile, because one between the two writes would take the pending apply.
+  traffic = 0;
   expect_wr(AControl, 32'h1, 0, "apply");
   expect_wr(AControl, 32'h7, 1, "apply, clear and snapshot while pending");
+  traffic = 1;
   read_counters(again);
   check(again == after_clear, "refused write took a snapshot");
   expect_rd(ASnapshotSeq, seq + 3, "snapshot number after a refused write");
