@@ -558,16 +558,21 @@ class Elaboration:
             path.write_text(original)
 
 
-def quotas(order, count):
+def quotas(order, count, existing=()):
     """Rows per unit and class: units as even as their pools allow, classes half and half.
 
-    Ties go to the unit that comes first in the shuffled order.
+    A later draw counts the rows that the table already holds, so that the whole
+    table is spread over the units and half of it is control logic. Ties go to
+    the unit that comes first in the shuffled order.
     """
     units = list(dict.fromkeys(entry["unit"] for entry in order))
     available = {}
     for entry in order:
         key = (entry["unit"], entry["class"])
         available[key] = available.get(key, 0) + 1
+    held = {unit: sum(1 for row in existing if row["unit"] == unit) for unit in units}
+    held_control = {unit: sum(1 for row in existing if row["unit"] == unit and row["class"] == "control")
+                    for unit in units}
 
     def pool_of(unit, kind=None):
         kinds = [kind] if kind else ["control", "datapath"]
@@ -578,14 +583,16 @@ def quotas(order, count):
         open_units = [unit for unit in units if share[unit] < pool_of(unit)]
         if not open_units:
             sys.exit(f"only {sum(share.values())} eligible lines for {count} rows")
-        smallest = min(share[unit] for unit in open_units)
-        share[next(unit for unit in open_units if share[unit] == smallest)] += 1
+        smallest = min(held[unit] + share[unit] for unit in open_units)
+        share[next(unit for unit in open_units if held[unit] + share[unit] == smallest)] += 1
 
     control = {}
     for unit in units:
         least = share[unit] - pool_of(unit, "datapath")
-        control[unit] = min(pool_of(unit, "control"), max(least, share[unit] // 2))
-    target = count // 2
+        half = (held[unit] + share[unit]) // 2 - held_control[unit]
+        control[unit] = min(pool_of(unit, "control"), share[unit], max(least, half, 0))
+    existing_control = sum(1 for row in existing if row["class"] == "control")
+    target = min(count, max(0, (len(existing) + count) // 2 - existing_control))
     for unit in units * count:
         total = sum(control.values())
         if total < target and control[unit] < min(share[unit], pool_of(unit, "control")):
@@ -601,11 +608,11 @@ def quotas(order, count):
     return result
 
 
-def pick(pool, count, seed, elaboration):
+def pick(pool, count, seed, elaboration, existing=()):
     """Walk one shuffled order of the pool and fill the quota of each unit and class."""
     by_key = {f"{entry['file']}:{entry['line']}": entry for entry in pool}
     order = [by_key[key] for key in shuffle(list(by_key), seed)]
-    wanted = quotas(order, count)
+    wanted = quotas(order, count, existing)
     chosen = []
     for entry in order:
         key = (entry["unit"], entry["class"])
@@ -680,13 +687,16 @@ def main():
 
     seed = f"lithophone-puppi-mutants-{args.draw}"
     with tempfile.TemporaryDirectory() as folder:
-        chosen = pick(pool, args.count, seed, Elaboration(folder))
+        chosen = pick(pool, args.count, seed, Elaboration(folder), existing)
     if len(chosen) < args.count:
         sys.exit(f"only {len(chosen)} eligible lines for {args.count} rows")
 
     order = {unit: index for index, (unit, _, _) in enumerate(UNITS)}
     chosen.sort(key=lambda entry: (order[entry["unit"]], entry["file"], entry["line"]))
-    first_id = 1 + max((int(row["id"][1:]) for row in existing), default=0)
+    # a removed row keeps its id, so numbering goes on past it
+    removed = read_table(args.table.with_name("removed.tsv"))
+    numbers = [int(row["id"][1:]) for row in existing + removed if re.fullmatch(r"m\d+", row["id"])]
+    first_id = 1 + max(numbers, default=0)
     rows = []
     for number, entry in enumerate(chosen, first_id):
         rows.append({
