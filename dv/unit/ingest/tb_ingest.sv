@@ -533,6 +533,10 @@ module tb_ingest
 
     if (!rst_n) begin
       if (s_axis_tready !== 1'b0) fail("tready high in reset");
+    end else if (cycle - reset_cycle == 1) begin
+      // no beat is taken in reset, so nothing may count in the first cycle after it
+      check(count.charged_discard == 0 && count.neutral_discard == 0 && count.bad_type == 0,
+            "count increments in the first cycle after reset");
     end else if (cycle - reset_cycle > 1) begin
       add_dut_counts();
 
