@@ -24,12 +24,29 @@ def items(field):
     return [item.strip() for item in field.split(",") if item.strip() not in ("", "-")]
 
 
-def job_text(folder, top, files, claim):
+def type_parameters(folder, relative, claim):
+    """Give each type parameter of the claim as its default in both copies, which -G cannot set."""
+    found = set()
+    for side in ("gold", "gate"):
+        path = folder / side / relative
+        text = path.read_text()
+        for item in items(claim["parameters"]):
+            name, _, value = (part.strip() for part in item.partition("="))
+            pattern = rf"(parameter\s+type\s+{re.escape(name)}\s*=\s*)[^,)\n]+"
+            if re.search(pattern, text):
+                text = re.sub(pattern, lambda match: match.group(1) + value, text)
+                found.add(name)
+        path.write_text(text)
+    return found
+
+
+def job_text(folder, top, files, claim, typed=()):
     """The eqy job: both versions synthesized without assertions, unmatched nets left to the proof.
 
     Unchanged submodules may be black boxes, which both versions then share.
     """
-    parameters = " ".join(f"-G {item}" for item in items(claim["parameters"]))
+    parameters = " ".join(f"-G {item}" for item in items(claim["parameters"])
+                          if item.partition("=")[0].strip() not in typed)
     blackboxes = "".join(f" --blackboxed-module {name}" for name in items(claim["blackboxes"]))
     sections = []
     for side in ("gold", "gate"):
@@ -65,9 +82,10 @@ def prove(row, claim, build, jobs=1, timeout=1800):
     line, note = run.plant(folder / "gate", row)
     if line is None:
         return False, note
+    typed = type_parameters(folder, row["file"], claim)
     module = re.search(r"^module\s+(\w+)", (folder / "gold" / row["file"]).read_text(), re.MULTILINE)
     job = folder / "job.eqy"
-    job.write_text(job_text(folder, module.group(1), files, claim))
+    job.write_text(job_text(folder, module.group(1), files, claim, typed))
     try:
         result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", str(folder / "work"), str(job)],
                                 capture_output=True, text=True, timeout=timeout)
