@@ -152,12 +152,9 @@ pnr: $(PNR_DONE)
 equiv: $(PNR_DONE)
 	@$(call EQUIV,$(ROUTED_NETLIST),$(PNR_SYNTH)/stages,$(BUILD)/equiv)
 
-# the testbench without the checkers that bind into the RTL's internals
 netlist-test: $(PNR_NETLIST)
-	@mkdir -p $(BUILD)/netlist
-	@grep -vE '^[[:space:]]*-f[[:space:]]+formal/' dv/tb/tb.f > $(BUILD)/netlist/tb.f
-	@$(call NETLIST_SIM,tb_top,$(PNR_NETLIST),$(BUILD)/netlist/test,-f $(BUILD)/netlist/tb.f \
-	  -G LANES=$(PNR_LANES) -DTB_NO_PROBES --seed $(NETLIST_SEED) \
+	@$(call NETLIST_SIM,tb_top,$(PNR_NETLIST),$(BUILD)/netlist/test,-f dv/tb/bench.f \
+	  +define+TB_NETLIST +define+TB_LANES=$(PNR_LANES) \
 	  +case=dv/tests/cases/lanes16 +seed=$(NETLIST_SEED) +ready=random:80)
 
 netlist-reset: $(PNR_NETLIST)
