@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # usage: tools/netlist_sim.sh TOP NETLIST OUTDIR [poppy arguments..]
-# environment: CELL_MODELS, SOURCES (packages and macro models), NETLIST_LANES, SIM_TIMEOUT
+# environment: CELL_MODELS, SOURCES (packages and macro models), SIM_TIMEOUT
 set -u
 
 top=$1
@@ -23,10 +23,7 @@ done
 rm -rf "$out"
 mkdir -p "$out"
 
-# the testbench sets LANES on the block, which the flat netlist does not declare
-sed -E "1,/^module lpw_top *\(/s/^module lpw_top *\(/module lpw_top #(parameter int unsigned LANES = $NETLIST_LANES) (/" \
-  "$netlist" >"$out/lpw_top.v"
-grep -q '^module lpw_top #(parameter int unsigned LANES' "$out/lpw_top.v" || {
+grep -q '^module lpw_top\b' "$netlist" || {
   echo "$top: fail, no module lpw_top in $netlist"
   exit 1
 }
@@ -34,7 +31,7 @@ grep -q '^module lpw_top #(parameter int unsigned LANES' "$out/lpw_top.v" || {
 # four states and no timing, so every register starts unknown
 start=$SECONDS
 # shellcheck disable=SC2086
-timeout --kill-after=10 "$limit" poppy sim -nospecify $CELL_MODELS $SOURCES "$out/lpw_top.v" \
+timeout --kill-after=10 "$limit" poppy sim -nospecify $CELL_MODELS $SOURCES "$netlist" \
   --top "$top" "$@" >"$out/sim.log" 2>&1
 rc=$?
 seconds=$((SECONDS - start))

@@ -75,10 +75,10 @@ EQUIV = TOP=lpw_top LANES=$(PNR_LANES) FILELIST=$(RTL_LIST) LIBS="$(ASAP7_SLOW_L
   CLOCKS="clk pclk" EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) EQUIV_THREADS=$(JOBS) tools/equiv.sh $(1) $(2) $(3)
 
 # gate-level simulation from unknown values with the platform's cell models,
-# $(1) the testbench top, $(2) the netlist, $(3) the folder, $(4) sources and options
+# $(1) the testbench top, $(2) the netlist, $(3) the folder, $(4) file lists, defines and plusargs
 ASAP7_CELL_MODELS = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*_RVT_*.v)) $(ASAP7_DIR)/verilog/stdcell/empty.v
 NETLIST_SIM = CELL_MODELS="$(ASAP7_CELL_MODELS)" SOURCES="$(RTL_PACKAGES) $(MACRO_MODELS)" \
-  NETLIST_LANES=$(PNR_LANES) tools/netlist_sim.sh $(1) $(2) $(3) $(4)
+  tools/netlist_sim.sh $(1) $(2) $(3) --seed $(NETLIST_SEED) $(4)
 
 # programs that CI needs on PATH
 CI_TOOLS = verilator verilator_coverage slang gatesyn poppy yosys eqy sby verible-verilog-format
