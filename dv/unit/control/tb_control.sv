@@ -534,6 +534,9 @@ module tb_control;
     bit required;
     err   = 0;
     rdata = 0;
+    // start from a falling pclk edge, because a call that follows a clk edge can
+    // otherwise set psel in the same step as a rising pclk edge
+    @(negedge pclk);
     if (!presetn_async) begin
       @(posedge pclk);
       return;
