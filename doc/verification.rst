@@ -319,16 +319,20 @@ The testbench prints every cover point with its count as
      - tests that hit it
    * - ``drop``, ``drop_under_stall``
      - an event dropped at its claim
-     - mixed_stall
+     - mixed_stall, pu200_stall, lanes16_stall, snapshot,
+       snapshot_reset_fast
    * - ``event_empty``, ``event_odd_words``
      - an event with no word, an odd word count
-     - mixed
+     - the mixed and lanes16 tests, corners, and ``event_odd_words`` in
+       every test but smoke
    * - ``event_truncated``, ``event_overlong``, ``overlong_input``
      - flags in ``m_axis_tuser``, beats discarded after a forced close
-     - mixed
+     - the mixed, lanes16, snapshot and snapshot_reset tests, and
+       ``event_truncated`` also in pu140, pu200, pu200_stall, regions3,
+       retune and window
    * - ``back_to_back_event``, ``first_beat_held``
      - a first beat held until cycle 86
-     - full_rate, mixed
+     - every test
    * - ``output_backpressure``
      - a valid output beat not taken
      - random and stall tests
@@ -337,42 +341,51 @@ The testbench prints every cover point with its count as
      - pu140 (4), regions3 (3), regs (2), others (1)
    * - ``core_reset``, ``apb_reset``, ``core_reset_forgets_events``
      - resets with events in flight
-     - resets
+     - the resets and snapshot_reset tests, and
+       ``core_reset_forgets_events`` only in the resets tests
    * - ``core_reset_in_flight``, ``apb_reset_in_flight``
      - an access met by the reset
-     - resets
+     - the resets and snapshot_reset tests
    * - ``pslverr_after_core_reset``, ``pslverr_after_apb_reset``
      - accesses refused while the core side recovers
-     - resets, every test at power-on
+     - ``pslverr_after_core_reset`` in every test at power-on, and
+       ``pslverr_after_apb_reset`` in the resets and snapshot_reset tests
    * - ``pslverr_address``, ``pslverr_read_only``, ``pslverr_read_control``,
        ``pslverr_window``, ``pslverr_apply``, ``pslverr_table``,
        ``pslverr_pending``, ``pslverr_strobe``
      - each refusal cause
-     - regs, retune; ``pslverr_strobe`` in every test
+     - regs and retune, ``pslverr_apply`` also in the snapshot tests, and
+       ``pslverr_strobe`` in every test
    * - ``apply``, ``cdf_select_write``, ``table_write``, ``counter_clear``
      - configuration traffic
-     - regs, retune, window
+     - regs, retune, window and others, and ``counter_clear`` in regs and
+       the snapshot tests
    * - ``stat_readback``, ``weight_monotonic_pair``, ``counter_balance``,
        ``snapshot``
      - the invariant checks ran
      - every test
+   * - ``drain``
+     - a ``D`` record found the block idle
+     - every test
    * - ``snapshot_in_traffic``, ``snapshot_increment_in_window``
      - a snapshot taken before the last event's retire edge, and one whose
        access spans an increment
-     - snapshot
+     - the snapshot and snapshot_reset tests
    * - ``snapshot_clear``, ``clear_in_traffic``, ``counter_hold``
      - a clear with a snapshot, a clear alone before the last event's retire
        edge, counter registers read again without a snapshot
-     - snapshot
+     - the snapshot tests, and ``snapshot_clear`` also in the
+       snapshot_reset tests
    * - ``snapshot_seq``, ``counter_harvest``
      - ``SNAPSHOT_SEQ`` read in a ``K`` record, the totals checked as the sum
        of the snapshots taken with a clear
-     - snapshot, snapshot_reset; ``counter_harvest`` in most tests
+     - the snapshot and snapshot_reset tests, and ``counter_harvest`` in
+       every test but regs, snapshot and snapshot_random
    * - ``snapshot_reset_completed``, ``snapshot_reset_performed``,
        ``snapshot_reset_lost``
      - a write of ``snapshot`` and ``clear`` completed before the APB reset,
        abandoned by it and performed, abandoned and not performed
-     - snapshot_reset
+     - the snapshot_reset tests
 
 Running
 -------
