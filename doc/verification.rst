@@ -88,7 +88,7 @@ earlier events and the discarded beats of long events.
 
 The testbench checks these records against its own count of the counters.
 For every event the model writes a ``C`` record with the counts that land at
-its retire edge (211 cycles after cycle 0, ``RetireCycles`` in ``tb_pkg``),
+its retire edge (214 cycles after cycle 0, ``RetireCycles`` in ``tb_pkg``),
 as if the event were sent. For every beat with a bad type or discarded
 candidates it writes an ``A`` record with the counts of that beat. The
 testbench adds each event's counts at its retire edge, moved to the dropped
