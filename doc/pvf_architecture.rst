@@ -1,0 +1,150 @@
+Primary-vertex finder microarchitecture
+=======================================
+
+The primary-vertex finder is a fixed-schedule pipeline of six datapath units
+and a control unit. Nothing in the datapath stalls. Every event owns an
+86-cycle slot at the ingest, and each later step starts a fixed number of
+cycles after the event's first accepted beat, its cycle 0. The ingest closes
+the event into a context (``pvf_ctx_t``: configuration snapshot, sequence
+number, flags, stored count and counts) and holds it until the next event
+closes, and every later unit takes the context when it starts.
+
+.. code-block:: text
+
+    s_axis -> ingest ----> histogram -> peak -> vertex -> associate -> egress -> m_axis
+               |  (fills,  (2 banks)   (8 starts  (mean,     (8 tracks     (2-event buffer,
+               |   2/cycle)             a cycle)   recip)     a cycle)      vertex beat first)
+               +-- track store (2 buffers) --------------------^
+    APB -> control (shared bridge, register file, configuration, counters)
+
+Every module carries the prefix ``lpw_pvf_`` except those shared with
+Lithophone-PUPPI: the APB bridge (``lpw_apb_bridge`` and its two halves, with
+the register request and response as type parameters), the counter
+(``lpw_counter``), the reset synchronizer and the egress buffer bank
+(``lpw_egress_bank``, with the beat as a type parameter).
+
+Clocks and resets
+-----------------
+
+``clk`` runs every datapath unit, the register file, the configuration and the
+counters. ``pclk`` runs only the APB half of the bridge. The core reset is
+synchronized once in the top and drives every unit. The control unit also
+takes the raw resets for its ``pclk`` side. The bridge is the one of
+Lithophone-PUPPI and behaves as its microarchitecture describes.
+
+Schedule
+--------
+
+Every offset below is the same for every parameter value. A build with fewer
+bins or tracks finishes a step early and holds its result until the next
+step's fixed start.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 15 30
+
+   * - step
+     - stages
+     - cycles
+   * - ingest window, first beat to forced close
+     -
+     - 0 to 85
+   * - input register, classify, store write and histogram fill
+     - 3
+     - last write 88
+   * - buffer and bank swap, counts and flags final, context out, peak start
+     - 1
+     - 89
+   * - peak scan, eight window starts a cycle (``BINS`` / 8 reads)
+     - 32
+     - reads 89 to 120
+   * - prefix sums, window sums, comparison and running maximum
+     - about 8
+     - peak known by 130
+   * - histogram bank cleared
+     - 1
+     - after the last read, before 175
+   * - vertex start, sums, reciprocal, split multiply, scale
+     - about 10
+     - vertex known by 141
+   * - buffer slot claim, association start
+     -
+     - 141
+   * - association, eight tracks a cycle (``TRACKS`` / 8 reads)
+     - 16 + 3
+     - results written by 160
+   * - vertex beat completed with the flagged count
+     - 1
+     - by 162
+   * - retire edge: counters and vertex registers
+     -
+     - end of 166
+   * - read start, output register
+     - 2
+     - first beat 168
+
+The store buffer of event n is last read at 156 and is rewritten by event n+2
+from cycle 175. Its histogram bank is cleared after the scan and refilled by
+event n+2 from cycle 175. The peak holds its result from its last comparison
+until the next scan ends, the vertex from its last stage until the next vertex
+start, and the ingest holds the context until the next event closes at 175 at
+the earliest, so each is still valid when the next step takes it. An event
+sends at most 65 beats, so the output keeps up with one event every 86 cycles.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - unit
+     - function
+   * - ingest (``lpw_pvf_ingest``)
+     - Pacing, forced close and discard as in Lithophone-PUPPI. Drops null
+       words, stores up to ``TRACKS`` tracks an event in slot order in one of
+       two buffers of flops, and for each stored track computes the cuts, the
+       bin and the weight and sends a fill. Two words a beat pass through
+       three stages (input register, classify, store write and fill).
+   * - histogram (``lpw_pvf_hist``)
+     - Two banks of ``BINS`` 23-bit sums in flops. Each bin adds both fills of
+       a cycle that name it, so two fills of one bin in one cycle add both
+       weights. The scanned bank is read eight bins a cycle and cleared in
+       one cycle on request.
+   * - peak (``lpw_pvf_peak``)
+     - Reads eight bins a cycle and keeps the previous eight, so each step has
+       the sixteen bins that its eight window starts need. Prefix sums give
+       each window sum as a difference of two. Windows that reach past the
+       last bin are masked. A comparison tree prefers the lower start on a
+       tie, and the running maximum replaces its entry only on a larger sum,
+       keeping the start, the sum and the eight bins from the start on. The
+       bins past W are zeroed when the result is held.
+   * - vertex (``lpw_pvf_vertex``)
+     - Adds S and N over the captured bins, finds the leading one of S, reads
+       the reciprocal table (a constant table of 256 entries), multiplies N by
+       the reciprocal in two halves over two stages, shifts, limits, and
+       scales by the bin width. No divide.
+   * - associate (``lpw_pvf_assoc``)
+     - Reads eight tracks a cycle from the stored buffer, finds each one's eta
+       region, compares its distance from the vertex with the region's dz cut
+       and rewrites ``pv``. Slots past the stored count are marked absent. It
+       counts the flagged tracks.
+   * - egress (``lpw_pvf_egress``)
+     - Claims a slot of its two-event buffer at 141, writes the associated
+       tracks as beats (four a cycle) into the slot, then the vertex beat with
+       the flagged count, and reads from 167 so that the vertex beat is
+       presented at 168. Each slot is its own bank of flops, so the writes of
+       one event and the reads of the other never meet. It forms the retire
+       record and the vertex status of every event.
+   * - control (``lpw_pvf_control``)
+     - The shared bridge, the register file with staged and active
+       configuration, the vertex registers and the counters with their
+       snapshot.
+
+Memories
+--------
+
+Every memory is in flops: the track store (2 x ``TRACKS`` x 64 bits), the
+histogram (2 x ``BINS`` x 23 bits) and the output buffer (2 x (1 +
+``TRACKS`` / 2) x 128 bits, with ``m_axis_tuser`` and ``tlast`` formed at the
+read). None is read and written on the same row in one cycle by two events.
