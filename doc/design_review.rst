@@ -336,3 +336,102 @@ already behaved as the fix states.
      - low
      - The hand-off is taken on the lane's last-term marker.
      - ``lanes16``, ``lanes16_stall``
+
+Primary-vertex finder
+---------------------
+
+The plan of the primary-vertex finder was reviewed before its specification
+by a reviewer who read the requirements, the plan and the parts of the
+Lithophone-PUPPI plan that it refers to (PV-1 to PV-4). The specification
+written from the fixed plan was reviewed again while its units were being
+written, by a reviewer who read only the requirements, the plan and the
+specification, and its findings (PV-5 to PV-10) were fixed in the
+specification before the block's RTL was merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 8 26 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - PV-1
+     - The vertex beat was written at about 137, before the association
+       results, so its flagged count was 0 or stale for every event with a
+       flagged track.
+     - high
+     - The tracks are written first and the slot's vertex beat is completed
+       with the flagged count after the last association result. Reading
+       starts after that last write, at a fixed 168.
+     - ``pvf_smoke``, ``pvf_dz_edge`` and every case (flagged count scored
+       against the model)
+   * - PV-2
+     - A target on the mean of the tracks' own z0 cannot be met by a
+       histogram: one 10 GeV track at 16.0 mm with 1.6 mm bins gives a vertex
+       at 16.8 mm.
+     - high
+     - The vertex is the pt-weighted mean of the window's bin centres, and
+       the float64 model takes the same window. The bin width is a register.
+     - ``make pvf-accuracy`` (every W and width), ``tb_pvf_peak_vertex``
+   * - PV-3
+     - Saturating 32-bit track counters stop balancing after about 5 s at
+       full rate, when ``TRACKS_IN`` sticks while the others go on.
+     - medium
+     - Counters wrap, and one control write takes a snapshot of every
+       counter at one edge, so each snapshot balances modulo 2^32.
+     - ``pvf_snapshot`` (snapshots in traffic with drops)
+   * - PV-4
+     - The plan said the output could feed Lithophone-PUPPI's charged input
+       directly, but that input takes whole region events with the neutrals
+       and would parse the vertex beat as two candidates.
+     - low
+     - A merge stage outside the block builds region events, and both words
+       of the vertex beat keep a zero pt field.
+     - every case (vertex beat scored whole)
+   * - PV-5
+     - The configuration was named only in the context formed at 89, after
+       the next event's first beat, so an apply during event n with n+1 back
+       to back would cut, bin and find the vertex of n with n+1's settings.
+     - high
+     - The ingest takes the configuration at the event's first beat and
+       every step of the event uses that copy.
+     - ``pvf_cfg_last_beat``, ``pvf_mixed`` (retunes at full rate)
+   * - PV-6
+     - The context was said to live until the next event closes, which can
+       be at its cycle 0, and the output buffer formed ``tuser`` and ``tlast``
+       at the read from a context that had moved on.
+     - low
+     - The context is formed at each event's own cycle 89, and each buffer
+       slot keeps its event's sequence number, flags and beat count from the
+       claim.
+     - ``pvf_full_rate``, ``pvf_snapshot``
+   * - PV-7
+     - The first scan step would compare the bins left from the previous
+       scan, so an empty event after one with a peak at bin 248 reported
+       that peak.
+     - low
+     - The first read only fills the held group, and a step after the last
+       read takes zeros as its upper group.
+     - ``tb_pvf_peak_vertex`` (back-to-back events)
+   * - PV-8
+     - With 64 bins and 6.4 mm bins the vertex can miss the float64 mean by
+       0.102 mm.
+     - low
+     - The 0.1 mm target is stated for the product build (256 bins, bin
+       width up to 1.6 mm), where the bound is 0.026 mm.
+     - ``make pvf-accuracy``
+   * - PV-9
+     - Address 0x11C lay inside the counter range without a register, so the
+       outcome of an access to it was not given.
+     - low
+     - 0x11C is not a register and is refused.
+     - ``pvf_regs``
+   * - PV-10
+     - The three vertex registers change at every retire, so software could
+       pair one event's z0 with another's sequence number.
+     - low
+     - The specification gives the read rule: read ``VERTEX_EVENT`` before and
+       after the other two and repeat when it changed.
+     - none, a rule for software

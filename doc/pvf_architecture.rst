@@ -4,10 +4,13 @@ Primary-vertex finder microarchitecture
 The primary-vertex finder is a fixed-schedule pipeline of six datapath units
 and a control unit. Nothing in the datapath stalls. Every event owns an
 86-cycle slot at the ingest, and each later step starts a fixed number of
-cycles after the event's first accepted beat, its cycle 0. The ingest closes
-the event into a context (``pvf_ctx_t``: configuration snapshot, sequence
-number, flags, stored count and counts) and holds it until the next event
-closes, and every later unit takes the context when it starts.
+cycles after the event's first accepted beat, its cycle 0. The ingest takes
+the event's configuration at that beat, and every track of the event is cut and
+binned with this copy, even when the next event has already started with a new
+one. At the event's own cycle 89 the ingest forms its context
+(``pvf_ctx_t``: configuration, sequence number, flags, stored count and
+counts) and holds it until the next event's cycle 89, and every later unit
+takes the context when it starts.
 
 .. code-block:: text
 
@@ -87,8 +90,8 @@ The store buffer of event n is last read at 156 and is rewritten by event n+2
 from cycle 175. Its histogram bank is cleared after the scan and refilled by
 event n+2 from cycle 175. The peak holds its result from its last comparison
 until the next scan ends, the vertex from its last stage until the next vertex
-start, and the ingest holds the context until the next event closes at 175 at
-the earliest, so each is still valid when the next step takes it. An event
+start, and the ingest holds the context until the next event's cycle 89, which is 175
+at the earliest, so each is still valid when the next step takes it. An event
 sends at most 65 beats, so the output keeps up with one event every 86 cycles.
 
 Units
@@ -113,7 +116,10 @@ Units
        one cycle on request.
    * - peak (``lpw_pvf_peak``)
      - Reads eight bins a cycle and keeps the previous eight, so each step has
-       the sixteen bins that its eight window starts need. Prefix sums give
+       the sixteen bins that its eight window starts need. The first read only
+       fills the held group, so nothing left from the previous scan is
+       compared, and one more step after the last read takes zeros as the
+       upper group. Prefix sums give
        each window sum as a difference of two. Windows that reach past the
        last bin are masked. A comparison tree prefers the lower start on a
        tie, and the running maximum replaces its entry only on a larger sum,
@@ -134,7 +140,10 @@ Units
        tracks as beats (four a cycle) into the slot, then the vertex beat with
        the flagged count, and reads from 167 so that the vertex beat is
        presented at 168. Each slot is its own bank of flops, so the writes of
-       one event and the reads of the other never meet. It forms the retire
+       one event and the reads of the other never meet. The sequence number,
+       the flags and the beat count of the slot's event are kept with the
+       slot from the claim, because the context moves on at the next event's
+       cycle 89 while the slot is still being read. It forms the retire
        record and the vertex status of every event.
    * - control (``lpw_pvf_control``)
      - The shared bridge, the register file with staged and active
@@ -147,4 +156,4 @@ Memories
 Every memory is in flops: the track store (2 x ``TRACKS`` x 64 bits), the
 histogram (2 x ``BINS`` x 23 bits) and the output buffer (2 x (1 +
 ``TRACKS`` / 2) x 128 bits, with ``m_axis_tuser`` and ``tlast`` formed at the
-read). None is read and written on the same row in one cycle by two events.
+read from the slot's own sequence number, flags and beat count). None is read and written on the same row in one cycle by two events.

@@ -108,12 +108,16 @@ captured bins) and computes the pt-weighted mean of the bin centres in float64:
    z_float = offset + (s + 1/2 + N / S) * 2^k       (0.1 mm)
 
 The target is ``|z0 / 8 - z_float| <= 1`` (0.1 mm) for every event with a
-valid vertex, over every W and every ``width_shift`` that the product accepts.
+valid vertex, over every W and every ``width_shift`` that the product build
+(256 bins) accepts, which is 0 to 4.
 The table's relative error is at most 2^-9 from the interval and 2^-11 from
 rounding, so ``m`` is within about 0.019 bin of ``256 N / S`` (m is at most 7
 bins), and with the widest bins of the product (``width_shift`` 4, 1.6 mm)
 ``z0`` stays within about 0.04 mm of ``z_float``. Builds with fewer bins
-accept wider bins, and the bound grows with the width.
+accept wider bins, and the bound doubles with each step of ``width_shift``.
+With 64 bins and ``width_shift`` 6 (6.4 mm bins) an error of 0.102 mm can be
+reached (W = 8, 1 and 268 in the window's bins 5 and 7), so the target holds
+for the product build only.
 
 The vertex found by the histogram can differ from the track z0 mean by up to
 half a bin, because every track counts at its bin's centre. The bin width is

@@ -433,11 +433,14 @@ read as zero and ignore writes. Staged registers read back the staged value.
    * - 0x100 to 0x13C
      - counter registers
      - RO
-     - The last snapshot of the counters. See Counters.
+     - The last snapshot of the counters, at the addresses listed under
+       Counters. 0x11C is not a register.
 
 The ``VERTEX`` registers and ``VERTEX_EVENT`` are updated together at the
 retire edge of every event, sent or dropped, and read as zero until the first
-event retires.
+event retires. Because an event retires every 86 cycles at full rate, software
+that needs the three as one set reads ``VERTEX_EVENT`` before and after the
+other two and repeats the reads when it changed.
 
 An access is refused with PSLVERR in these cases, and then a write changes
 nothing and a read returns zero:
