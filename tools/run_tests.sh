@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # usage: tools/run_tests.sh poppy|verilator all|unit|top OUTDIR
-# environment: JOBS, UNIT_SEEDS, TEST_TIMEOUT, COVERAGE, KNOWN_FAILURES
+# environment: JOBS, UNIT_SEEDS, TEST_TIMEOUT, COVERAGE, KNOWN_FAILURES, TEST_BLOCKS
 set -u
 
 sim=$1
@@ -11,6 +11,8 @@ seeds=${UNIT_SEEDS:-1 2 3}
 limit=${TEST_TIMEOUT:-900}
 known_file=${KNOWN_FAILURES:-dv/known_failures.txt}
 coverage=${COVERAGE:-0}
+# blocks whose tests run, lpw and pvf; unit folders named pvf_* belong to pvf
+blocks=${TEST_BLOCKS:-lpw pvf}
 
 case $sim in
   poppy | verilator) ;;
@@ -35,6 +37,9 @@ if [[ $scope == all || $scope == unit ]]; then
   for list in dv/unit/*/tb.f; do
     [[ -f $list ]] || continue
     unit=$(basename "$(dirname "$list")")
+    block=lpw
+    [[ $unit == pvf_* ]] && block=pvf
+    [[ " $blocks " == *" $block "* ]] || continue
     dut=lpw_$unit
     [[ -f dv/unit/$unit/dut ]] && dut=$(tr -d ' \n' <"dv/unit/$unit/dut")
     for seed in $seeds; do
@@ -49,43 +54,53 @@ if [[ $scope == all || $scope == unit ]]; then
   fi
 fi
 
+# top-level lists: list, testbench top, design top, file lists
+top_lists=(
+  "lpw dv/tb/tests.txt tb_top lpw_top -f rtl/lpw_sim.f -f dv/tb/tb.f"
+  "pvf dv/pvf/tests.txt tb_pvf_top lpw_pvf_top -f rtl/lpw_pvf.f -f dv/pvf/tb.f"
+)
+
 if [[ $scope == all || $scope == top ]]; then
-  if [[ -f dv/tb/tests.txt && -f dv/tb/tb.f ]]; then
+  for entry in "${top_lists[@]}"; do
+    read -r block tests tb_name dut base_lists <<<"$entry"
+    [[ " $blocks " == *" $block "* ]] || continue
+    if [[ ! -f $tests ]]; then
+      echo "no top-level tests ($tests missing)"
+      problems=$((problems + 1))
+      continue
+    fi
     found=0
     while read -r name case_name seed rest; do
       [[ -z ${name:-} || $name == \#* ]] && continue
       if [[ -z ${seed:-} ]]; then
-        echo "dv/tb/tests.txt: test '$name' has no case or seed"
+        echo "$tests: test '$name' has no case or seed"
         problems=$((problems + 1))
         continue
       fi
-      # lanes=N asks for a build of N lanes, the other words are plusargs
-      key=top
-      lists="-f rtl/lpw_sim.f -f dv/tb/tb.f"
+      # a word NAME=N asks for a build with TB_NAME set to N, the other words are plusargs
+      key=$block
+      lists=$base_lists
       plusargs="+case=dv/tests/cases/$case_name +seed=$seed"
       for word in ${rest:-}; do
-        if [[ $word =~ ^lanes=([0-9]+)$ ]]; then
-          key=top.lanes${BASH_REMATCH[1]}
-          lists="$lists +define+TB_LANES=${BASH_REMATCH[1]}"
-        elif [[ $word == lanes=* ]]; then
-          echo "dv/tb/tests.txt: test '$name' has '$word'"
+        if [[ $word =~ ^(lanes|tracks|bins)=([0-9]+)$ ]]; then
+          key=$key.${BASH_REMATCH[1]}${BASH_REMATCH[2]}
+          lists="$lists +define+TB_${BASH_REMATCH[1]^^}=${BASH_REMATCH[2]}"
+        elif [[ $word =~ ^[a-z]+= ]]; then
+          echo "$tests: test '$name' has '$word'"
           problems=$((problems + 1))
           continue 2
         else
           plusargs="$plusargs $word"
         fi
       done
-      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$name" "$key" tb_top lpw_top "$seed" "$lists" "$plusargs" >>"$plan"
+      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$name" "$key" "$tb_name" "$dut" "$seed" "$lists" "$plusargs" >>"$plan"
       found=$((found + 1))
-    done <dv/tb/tests.txt
+    done <"$tests"
     if ((found == 0)); then
-      echo "no top-level tests in dv/tb/tests.txt"
+      echo "no top-level tests in $tests"
       problems=$((problems + 1))
     fi
-  else
-    echo "no top-level tests (dv/tb/tests.txt or dv/tb/tb.f missing)"
-    problems=$((problems + 1))
-  fi
+  done
 fi
 
 build_one() {

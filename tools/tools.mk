@@ -25,6 +25,11 @@ MACRO_LIBS = $(MACRO_NAMES:%=$(ASAP7_LIB_DIR)/%.lib)
 LINT_VERILATOR = verilator --lint-only -Wall --top-module lpw_top -GLANES=$(1) lint/verilator.vlt -f rtl/lpw_sim.f
 LINT_SLANG = slang --quiet --top lpw_top -G LANES=$(1) -Werror --error-limit 0 -f rtl/lpw_sim.f
 
+# lint of the primary-vertex finder, one build of $(1) tracks and $(2) bins
+LINT_PVF_VERILATOR = verilator --lint-only -Wall --top-module lpw_pvf_top -GTRACKS=$(1) -GBINS=$(2) \
+  lint/verilator.vlt -f rtl/lpw_pvf.f
+LINT_PVF_SLANG = slang --quiet --top lpw_pvf_top -G TRACKS=$(1) -G BINS=$(2) -Werror --error-limit 0 -f rtl/lpw_pvf.f
+
 # formatter, with failsafe_success off so that a file it cannot parse fails instead of passing unchanged
 FORMAT = verible-verilog-format --flagfile=lint/verible_format.flags --failsafe_success=false
 
@@ -34,6 +39,9 @@ ELAB = gatesyn lint --top lpw_top -G LANES=$(LANES) --rules chip --no-latches --
 
 # simulation of every test, $(1) the scope (all, unit or top)
 RUN_TESTS = SIM=$(SIM) JOBS=$(JOBS) tools/run_tests.sh $(SIM) $(1) $(BUILD)/test/$(SIM)
+
+# elaboration check of the primary-vertex finder's product build
+ELAB_PVF = gatesyn lint --top lpw_pvf_top --rules chip --no-latches --portable -f rtl/lpw_pvf.f
 
 RTL_LIST ?= rtl/lpw.f
 
