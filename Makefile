@@ -2,13 +2,17 @@ SHELL := /bin/bash
 
 LANES ?= 64
 PNR_LANES ?= 16
+# primary-vertex finder builds that lint checks, tracks x bins
+PVF_SIZES ?= 128x256 32x64
 JOBS ?= $(shell nproc)
 BUILD ?= build
 UNIT_SEEDS ?= 1 2 3
 TEST_TIMEOUT ?= 600
 COVERAGE ?= 0
 
-export UNIT_SEEDS TEST_TIMEOUT COVERAGE
+TEST_BLOCKS ?= lpw pvf
+
+export UNIT_SEEDS TEST_TIMEOUT COVERAGE TEST_BLOCKS
 
 include tools/tools.mk
 include dv/coverage/coverage.mk
@@ -61,6 +65,9 @@ lint:
 	for file in $(MACRO_MODELS); do \
 	  grep -qx "$$file" rtl/lpw_sim.f || { echo "lint: $$file is not in rtl/lpw_sim.f"; failed=1; }; \
 	done; \
+	for file in $(PVF_PACKAGES) $(PVF_MODULES); do \
+	  grep -qx "$$file" rtl/lpw_pvf.f || { echo "lint: $$file is not in rtl/lpw_pvf.f"; failed=1; }; \
+	done; \
 	unformatted=0; \
 	for file in $(FORMAT_FILES); do \
 	  formatted=$(BUILD)/lint/format/$$file; \
@@ -90,6 +97,21 @@ lint:
 	    echo "lint slang LANES=$$lanes: fail"; grep -E 'error|warning' $(BUILD)/lint/slang_$$lanes.log; failed=1; \
 	  fi; \
 	done; \
+	for size in $(PVF_SIZES); do \
+	  tracks=$${size%x*}; bins=$${size#*x}; \
+	  if $(call LINT_PVF_VERILATOR,$$tracks,$$bins) > $(BUILD)/lint/pvf_verilator_$$size.log 2>&1; then \
+	    echo "lint verilator lpw_pvf_top $$tracks tracks $$bins bins: pass"; \
+	  else \
+	    echo "lint verilator lpw_pvf_top $$tracks tracks $$bins bins: fail"; \
+	    grep -E '^%(Warning|Error)' $(BUILD)/lint/pvf_verilator_$$size.log; failed=1; \
+	  fi; \
+	  if $(call LINT_PVF_SLANG,$$tracks,$$bins) > $(BUILD)/lint/pvf_slang_$$size.log 2>&1; then \
+	    echo "lint slang lpw_pvf_top $$tracks tracks $$bins bins: pass"; \
+	  else \
+	    echo "lint slang lpw_pvf_top $$tracks tracks $$bins bins: fail"; \
+	    grep -E 'error|warning' $(BUILD)/lint/pvf_slang_$$size.log; failed=1; \
+	  fi; \
+	done; \
 	exit $$failed
 
 format:
@@ -106,11 +128,18 @@ test-top:
 
 elab:
 	@mkdir -p $(BUILD)/elab
-	@if $(ELAB) > $(BUILD)/elab/elab.log 2>&1 && ! grep -qE '^(ERROR|Warning: \[LINT-)' $(BUILD)/elab/elab.log; then \
+	@failed=0; \
+	if $(ELAB) > $(BUILD)/elab/elab.log 2>&1 && ! grep -qE '^(ERROR|Warning: \[LINT-)' $(BUILD)/elab/elab.log; then \
 	  echo "elab LANES=$(LANES): pass"; \
 	else \
-	  cat $(BUILD)/elab/elab.log; echo "elab LANES=$(LANES): fail"; exit 1; \
-	fi
+	  cat $(BUILD)/elab/elab.log; echo "elab LANES=$(LANES): fail"; failed=1; \
+	fi; \
+	if $(ELAB_PVF) > $(BUILD)/elab/pvf.log 2>&1 && ! grep -qE '^(ERROR|Warning: \[LINT-)' $(BUILD)/elab/pvf.log; then \
+	  echo "elab lpw_pvf_top: pass"; \
+	else \
+	  cat $(BUILD)/elab/pvf.log; echo "elab lpw_pvf_top: fail"; failed=1; \
+	fi; \
+	exit $$failed
 
 synth:
 	$(call SYNTHESIS,$(LANES),$(BUILD)/synth)
@@ -121,9 +150,15 @@ header:
 	python3 dv/unit/control/check_regs.py
 
 MUTANT_TESTS ?= alpha control egress ingest stats weight
+# units of the primary-vertex finder whose rows run, added as each unit's own tests first pass
+PVF_MUTANT_UNITS ?=
 
 mutants:
-	python3 dv/mutants/run.py --jobs $(JOBS) --build $(BUILD)/mutants --tests "$(MUTANT_TESTS)"
+	@status=0; \
+	python3 dv/mutants/run.py --jobs $(JOBS) --build $(BUILD)/mutants --tests "$(MUTANT_TESTS)" || status=1; \
+	python3 dv/mutants/run.py --block pvf --jobs $(JOBS) --build $(BUILD)/mutants --units "$(PVF_MUTANT_UNITS)" \
+	  || status=1; \
+	exit $$status
 
 accuracy:
 	python3 dv/model/accuracy.py --replay $(BUILD)/accuracy --jobs $(JOBS) --simulator '$(ACCURACY_SIM)'

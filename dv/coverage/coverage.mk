@@ -6,7 +6,7 @@ COVERAGE_DIR = $(BUILD)/coverage
 coverage:
 	@mkdir -p $(COVERAGE_DIR)
 	@status=0; \
-	COVERAGE=1 JOBS=$(JOBS) tools/run_tests.sh verilator all $(COVERAGE_DIR)/run \
+	COVERAGE=1 TEST_BLOCKS=lpw JOBS=$(JOBS) tools/run_tests.sh verilator all $(COVERAGE_DIR)/run \
 	  > $(COVERAGE_DIR)/tests.log 2>&1 || status=1; \
 	grep -vE '^pass ' $(COVERAGE_DIR)/tests.log; \
 	python3 dv/coverage/summarize.py --run $(COVERAGE_DIR)/run --out $(COVERAGE_DIR) || status=1; \

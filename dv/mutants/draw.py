@@ -29,6 +29,23 @@ UNITS = [
                  "lpw_cdf*.sv"], "control"),
 ]
 
+# the primary-vertex finder's units, each with a unit test or a top-level test of dv/pvf
+PVF_UNITS = [
+    ("ingest", ["lpw_pvf_ingest*.sv", "lpw_pvf_store*.sv"], "dv/pvf/pvf_mixed"),
+    ("histogram", ["lpw_pvf_hist*.sv"], "dv/pvf/pvf_mixed"),
+    ("peak", ["lpw_pvf_peak*.sv"], "pvf_peak_vertex"),
+    ("vertex", ["lpw_pvf_vertex*.sv"], "pvf_peak_vertex"),
+    ("associate", ["lpw_pvf_assoc*.sv"], "dv/pvf/pvf_dz_edge"),
+    ("egress", ["lpw_pvf_egress*.sv"], "dv/pvf/pvf_snapshot"),
+    ("control", ["lpw_pvf_control*.sv", "lpw_pvf_regfile*.sv", "lpw_pvf_counters*.sv"], "dv/pvf/pvf_regs"),
+]
+
+# table, seed stem and id prefix of each block
+BLOCKS = {
+    "lpw": (TABLE, "lithophone-puppi-mutants", "m", UNITS),
+    "pvf": (TABLE.with_name("pvf_mutants.tsv"), "lithophone-pvf-mutants", "p", PVF_UNITS),
+}
+
 SKIP_FIRST_WORDS = {
     "module", "endmodule", "import", "input", "output", "inout", "parameter", "localparam",
     "typedef", "logic", "wire", "reg", "bit", "int", "integer", "genvar", "function",
@@ -488,10 +505,10 @@ def unit_files(globs):
     return sorted(files)
 
 
-def candidates(units):
+def candidates(units, unit_list=UNITS):
     """Every eligible line of the chosen units, in a fixed order."""
     pool = []
-    for unit, globs, test in UNITS:
+    for unit, globs, test in unit_list:
         if unit not in units:
             continue
         for path in unit_files(globs):
@@ -653,17 +670,21 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--draw", type=int, default=1, help="draw number, 1 for the first draw")
     parser.add_argument("--count", type=int, default=30)
-    parser.add_argument("--units", default=",".join(unit for unit, _, _ in UNITS))
-    parser.add_argument("--table", type=Path, default=TABLE)
+    parser.add_argument("--block", default="lpw", choices=sorted(BLOCKS))
+    parser.add_argument("--units", default="")
+    parser.add_argument("--table", type=Path, default=None)
     parser.add_argument("--print", action="store_true", help="print the rows, write nothing")
     parser.add_argument("--pool", action="store_true", help="print every eligible line and its class")
     args = parser.parse_args()
 
+    table, seed_stem, prefix, unit_list = BLOCKS[args.block]
+    args.table = args.table or table
     units = [unit.strip() for unit in args.units.split(",") if unit.strip()]
-    unknown = set(units) - {unit for unit, _, _ in UNITS}
+    units = units or [unit for unit, _, _ in unit_list]
+    unknown = set(units) - {unit for unit, _, _ in unit_list}
     if unknown:
         sys.exit(f"unknown units: {', '.join(sorted(unknown))}")
-    pool = candidates(units)
+    pool = candidates(units, unit_list)
 
     if args.pool:
         for entry in pool:
@@ -685,24 +706,25 @@ def main():
     if missing:
         sys.exit(f"no eligible lines in: {', '.join(sorted(missing))}")
 
-    seed = f"lithophone-puppi-mutants-{args.draw}"
+    seed = f"{seed_stem}-{args.draw}"
     with tempfile.TemporaryDirectory() as folder:
         chosen = pick(pool, args.count, seed, Elaboration(folder), existing)
     if len(chosen) < args.count:
         sys.exit(f"only {len(chosen)} eligible lines for {args.count} rows")
 
-    order = {unit: index for index, (unit, _, _) in enumerate(UNITS)}
+    order = {unit: index for index, (unit, _, _) in enumerate(unit_list)}
     chosen.sort(key=lambda entry: (order[entry["unit"]], entry["file"], entry["line"]))
     # a removed row keeps its id, so numbering goes on past it
-    removed = read_table(args.table.with_name("removed.tsv"))
-    numbers = [int(row["id"][1:]) for row in existing + removed if re.fullmatch(r"m\d+", row["id"])]
+    removed = read_table(args.table.with_name(args.table.name.replace("mutants", "removed")))
+    numbers = [int(row["id"][1:]) for row in existing + removed if re.fullmatch(rf"{prefix}\d+", row["id"])]
     first_id = 1 + max(numbers, default=0)
     rows = []
     for number, entry in enumerate(chosen, first_id):
         rows.append({
-            "id": f"m{number:02d}", "unit": entry["unit"], "file": entry["file"], "line": entry["line"],
+            "id": f"{prefix}{number:02d}", "unit": entry["unit"], "file": entry["file"], "line": entry["line"],
             "old": entry["text"].strip(), "new": entry["new"], "operator": entry["operator"],
-            "test": f"dv/unit/{entry['test']}", "class": entry["class"],
+            "test": entry["test"] if "/" in entry["test"] else f"dv/unit/{entry['test']}",
+            "class": entry["class"],
         })
 
     heading = f"# draw {args.draw}: seed {seed}, {len(rows)} rows, units {' '.join(units)}\n"

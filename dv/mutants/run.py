@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Plant each mutant of the table in a copy of the work tree and run its unit test."""
+"""Plant each mutant of the table in a copy of the work tree and run its test."""
 
 import argparse
 import os
@@ -14,7 +14,6 @@ ROOT = Path(__file__).resolve().parents[2]
 HERE = ROOT / "dv" / "mutants"
 TABLE = HERE / "mutants.tsv"
 WAIVERS = HERE / "waivers.tsv"
-RESULTS = ROOT / "build" / "mutants" / "results.tsv"
 REMOVED = HERE / "removed.tsv"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "operator", "test", "class"]
 RESULT_COLUMNS = ["id", "unit", "test", "class", "outcome", "detail"]
@@ -44,19 +43,28 @@ def read_rows(path, columns):
     return rows
 
 
-def read_waivers():
+def read_waivers(path=WAIVERS):
     waivers = {}
-    for row in read_rows(WAIVERS, ["id", "reason"]):
+    for row in read_rows(path, ["id", "reason"]):
         if not row.get("reason", "").strip():
-            sys.exit(f"{WAIVERS.name}: {row['id']} has no reason")
+            sys.exit(f"{path.name}: {row['id']} has no reason")
         waivers[row["id"]] = row["reason"].strip()
     if len(waivers) > MAX_WAIVERS:
-        sys.exit(f"{WAIVERS.name}: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+        sys.exit(f"{path.name}: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
     return waivers
 
 
+def top_level(test):
+    """The name of a top-level test of the primary-vertex finder, such as dv/pvf/pvf_mixed, or None."""
+    path = Path(test)
+    return path.name if path.parent.as_posix() == "dv/pvf" else None
+
+
 def copy_tree(destination, test):
-    """Copy the work tree without build output, version control or other units' tests."""
+    """Copy the work tree without build output, version control or other units' tests.
+
+    A top-level test keeps only its own line of dv/pvf/tests.txt.
+    """
     if destination.exists():
         shutil.rmtree(destination)
     top_ignore = {"build", ".git"}
@@ -70,6 +78,11 @@ def copy_tree(destination, test):
         return [name for name in names if name == "__pycache__"]
 
     shutil.copytree(ROOT, destination, ignore=ignore, symlinks=True)
+    name = top_level(test)
+    if name:
+        tests = destination / "dv" / "pvf" / "tests.txt"
+        kept = [line for line in tests.read_text().splitlines() if line.split()[:1] == [name]]
+        tests.write_text("".join(line + "\n" for line in kept))
 
 
 def locate(lines, number, old):
@@ -100,9 +113,10 @@ def plant(copy, row):
 
 
 def rtl_files(copy, test):
-    """The design files of a unit test's file list, for the elaboration check."""
+    """The design files of a test's file list, for the elaboration check."""
     files = []
-    for entry in (copy / "dv" / "unit" / test / "tb.f").read_text().split():
+    source = copy / "rtl" / "lpw_pvf.f" if top_level(test) else copy / "dv" / "unit" / test / "tb.f"
+    for entry in source.read_text().split():
         if entry.startswith("rtl/") and entry.endswith((".sv", ".v")):
             files.append(entry)
     return files
@@ -116,20 +130,29 @@ def elaborates(copy, test):
 
 
 def run_test(copy, test, seeds, timeout):
-    """Run one unit test in a copy and return its outcome and a detail."""
+    """Run one test in a copy and return its outcome and a detail."""
     environment = dict(os.environ, KNOWN_FAILURES=os.devnull)
-    command = ["make", "--no-print-directory", "-C", str(copy), "test-unit", f"UNIT_SEEDS={seeds}",
-               "JOBS=1", f"TEST_TIMEOUT={timeout}"]
+    name = top_level(test)
+    if name:
+        # a top-level test runs once, on the seed of its line
+        command = ["make", "--no-print-directory", "-C", str(copy), "test-top", "TEST_BLOCKS=pvf", "JOBS=1",
+                   f"TEST_TIMEOUT={timeout}"]
+        seeds = "top"
+    else:
+        command = ["make", "--no-print-directory", "-C", str(copy), "test-unit", f"UNIT_SEEDS={seeds}",
+                   "TEST_BLOCKS=lpw pvf", "JOBS=1", f"TEST_TIMEOUT={timeout}"]
     try:
         subprocess.run(command, env=environment, capture_output=True, text=True, timeout=timeout + 120)
     except subprocess.TimeoutExpired:
         return TIMEOUT, f"make ran past {timeout + 120} s"
 
     # a testbench that printed anything has been built and has run
-    ran = re.compile(rf"\btb_{test}(:|\.(?!sv\b)\w)")
+    bench = "pvf_top" if name else test
+    ran = re.compile(rf"\btb_{bench}(:|\.(?!sv\b)\w)")
     outcomes = []
     for seed in seeds.split():
-        results = list((copy / "build" / "test").glob(f"*/unit.{test}.{seed}/result"))
+        pattern = f"*/{name}/result" if name else f"*/unit.{test}.{seed}/result"
+        results = list((copy / "build" / "test").glob(pattern))
         if not results:
             outcomes.append((NOT_BUILT, f"seed {seed}: no result"))
             continue
@@ -170,10 +193,15 @@ def first_failure(log_text, verdict):
     return verdict
 
 
+def test_key(row):
+    """A unit test by its folder name, a top-level test by its path."""
+    return row["test"] if top_level(row["test"]) else Path(row["test"]).name
+
+
 def run_row(row, args, baselines):
-    test = Path(row["test"]).name
+    test = test_key(row)
     if not baselines.get(test, (False,))[0]:
-        return NO_BASELINE, f"dv/unit/{test} fails or is missing without the mutant"
+        return NO_BASELINE, f"{row['test']} fails or is missing without the mutant"
     copy = args.build / row["id"]
     copy_tree(copy, test)
     line, note = plant(copy, row)
@@ -189,10 +217,15 @@ def run_row(row, args, baselines):
 
 
 def baseline(test, args):
-    """Run a unit test on an unchanged copy, so that a failure is known to come from the mutant."""
-    if not (ROOT / "dv" / "unit" / test / "tb.f").exists():
+    """Run a test on an unchanged copy, so that a failure is known to come from the mutant."""
+    name = top_level(test)
+    if name:
+        listed = [line.split()[:1] for line in (ROOT / "dv" / "pvf" / "tests.txt").read_text().splitlines()]
+        if [name] not in listed:
+            return False, f"{name} is not in dv/pvf/tests.txt"
+    elif not (ROOT / "dv" / "unit" / test / "tb.f").exists():
         return False, "no tb.f"
-    copy = args.build / f"baseline-{test}"
+    copy = args.build / f"baseline-{name or test}"
     copy_tree(copy, test)
     built, message = elaborates(copy, test)
     if not built:
@@ -250,31 +283,36 @@ def main():
     parser.add_argument("--seeds", default="1")
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit of one test, s")
     parser.add_argument("--build", type=Path, default=ROOT / "build" / "mutants")
-    parser.add_argument("--table", type=Path, default=TABLE)
-    parser.add_argument("--results", type=Path, default=RESULTS)
+    parser.add_argument("--block", default="lpw", choices=["lpw", "pvf"],
+                        help="the block whose table runs, lpw or pvf")
+    parser.add_argument("--table", type=Path, default=None)
+    parser.add_argument("--results", type=Path, default=None)
     parser.add_argument("--keep", action="store_true", help="keep the copies of killed mutants")
     parser.add_argument("--prune", action="store_true", help="take rows that do not build out of the table")
     args = parser.parse_args()
     args.build = args.build.resolve()
+    stem = "" if args.block == "lpw" else f"{args.block}_"
+    args.table = args.table or HERE / f"{stem}mutants.tsv"
+    args.results = args.results or args.build / f"{stem}results.tsv"
 
     rows = read_rows(args.table, COLUMNS)
     tests = set(args.tests.replace(",", " ").split())
     units = set(args.units.replace(",", " ").split())
     chosen = [row for row in rows
               if (not args.ids or row["id"] in args.ids)
-              and (not tests or Path(row["test"]).name in tests)
+              and (not tests or Path(row["test"]).name in tests or row["test"] in tests)
               and (not units or row["unit"] in units)]
     if not chosen:
         sys.exit("no mutants chosen")
-    waivers = read_waivers()
+    waivers = read_waivers(HERE / f"{stem}waivers.tsv")
     args.build.mkdir(parents=True, exist_ok=True)
 
-    needed = sorted({Path(row["test"]).name for row in chosen})
+    needed = sorted({test_key(row) for row in chosen})
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         baselines = dict(zip(needed, pool.map(lambda test: baseline(test, args), needed)))
     for test, (passed, detail) in baselines.items():
         if not passed:
-            print(f"baseline dv/unit/{test} fails, its mutants are not run: {detail}")
+            print(f"baseline {test} fails, its mutants are not run: {detail}")
 
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         results = list(pool.map(lambda row: run_row(row, args, baselines), chosen))
@@ -297,7 +335,7 @@ def main():
         print(f"{row['id']}  {row['unit']:<10}  {outcome}{waived}  {detail}")
     write_results(args.results, outcomes, rows)
     if args.prune:
-        prune(args.table, args.table.with_name(REMOVED.name), outcomes)
+        prune(args.table, HERE / f"{stem}{REMOVED.name}", outcomes)
 
     count = {name: sum(1 for outcome, _ in results if outcome == name)
              for name in (KILLED, SURVIVED, EQUIVALENT, NOT_BUILT, TIMEOUT, LINE_GONE, NO_BASELINE)}
