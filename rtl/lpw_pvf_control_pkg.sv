@@ -44,12 +44,12 @@ package lpw_pvf_control_pkg;
   localparam int unsigned ControlApplyBit = 0;
   localparam int unsigned ControlClearBit = 1;
   localparam int unsigned ControlSnapshotBit = 2;
-  localparam int unsigned StatusPendingBit = 0;
+  localparam int unsigned StatusApplyPendingBit = 0;
   localparam int unsigned EventSeenBit = 16;
   localparam int unsigned HighHalf = 16;
   localparam int unsigned VertexPeakBinLsb = 16;
   localparam int unsigned VertexValidBit = 24;
-  localparam int unsigned VertexFlaggedLsb = 24;
+  localparam int unsigned VertexSumFlaggedLsb = 24;
 
   // counters, one word slot each from 0x100
   localparam logic [AddrWidth-1:0] AddrCounterBase = 12'h100;

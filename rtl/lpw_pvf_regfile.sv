@@ -201,7 +201,7 @@ module lpw_pvf_regfile
     if (sel_id) begin
       read_data = PvfIdValue;
     end else if (sel_status) begin
-      read_data[StatusPendingBit] = apply_pending;
+      read_data[StatusApplyPendingBit] = apply_pending;
     end else if (sel_apply_event) begin
       read_data[SeqWidth-1:0] = apply_seq;
       read_data[EventSeenBit] = apply_seen;
@@ -247,7 +247,7 @@ module lpw_pvf_regfile
         end
         AddrVertexSum: begin
           read_data[SumWidth-1:0] = vertex_hold.vertex.sum;
-          read_data[VertexFlaggedLsb+:TrackCountWidth] = vertex_hold.flagged;
+          read_data[VertexSumFlaggedLsb+:TrackCountWidth] = vertex_hold.flagged;
         end
         default: ;
       endcase
