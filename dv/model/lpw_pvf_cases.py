@@ -286,6 +286,9 @@ def random_retune(case, wide=False):
     if not fields:
         fields["window"] = int(rng.integers(1, 9))
     case.configure(**fields)
+    if wide and rng.random() < 0.4:
+        case.write(int(rng.choice(STAGED)), int(rng.integers(0, 1 << 32)), 1)
+        case.apply(1)
 
 
 def stream_event(case, words, idle=0, gaps=True):

@@ -92,10 +92,11 @@ def physics_event(rng, pileup):
     def region_eta():
         return centre + rng.uniform(-REGION_HALF_ETA, REGION_HALF_ETA)
 
-    for _ in range(pileup):
-        z = vertex_z(rng)
-        for _ in range(rng.poisson(PILEUP_TRACKS_PER_VERTEX)):
-            add(soft_pt(rng), region_eta(), z)
+    for count in rng.poisson(PILEUP_TRACKS_PER_VERTEX, pileup):
+        if count:
+            z = vertex_z(rng)
+            for _ in range(count):
+                add(soft_pt(rng), region_eta(), z)
 
     hard_z = vertex_z(rng)
     for _ in range(rng.poisson(HARD_SOFT_TRACKS)):
