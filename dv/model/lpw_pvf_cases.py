@@ -291,9 +291,10 @@ def random_retune(case, wide=False):
         case.apply(1)
 
 
-def stream_event(case, words, idle=0, gaps=True):
+def stream_event(case, words, idle=0):
+    """an event sent back to back or, half the time, with a few input gaps"""
     rng = case.rng
-    if gaps and rng.random() < 0.5:
+    if rng.random() < 0.5:
         beats = ev.pack(words, rng, gap_percent=int(rng.integers(3, 15)), max_gap=3)
         return case.event(beats, idle, beats=True)
     return case.event(words, idle)
