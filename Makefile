@@ -167,6 +167,14 @@ accuracy:
 cases:
 	python3 dv/model/write_cases.py
 
+# the primary-vertex finder's replay cases, and its accuracy and efficiency on the model
+.PHONY: pvf-cases pvf-accuracy
+pvf-cases:
+	python3 dv/model/lpw_pvf_cases.py
+
+pvf-accuracy:
+	python3 dv/model/lpw_pvf_accuracy.py
+
 # release checks on the layout build, outside CI
 .PHONY: equiv netlist-test netlist-reset
 
