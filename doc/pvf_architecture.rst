@@ -61,15 +61,16 @@ step's fixed start.
    * - peak scan, eight window starts a cycle (``BINS`` / 8 reads)
      - 32
      - reads 89 to 120
-   * - prefix sums, window sums, comparison and running maximum
-     - about 8
-     - peak known by 130
+   * - pair and four-bin sums, prefix, window sums, comparison tree, running
+       maximum, held result
+     - 10
+     - peak known at 130
    * - histogram bank cleared
      - 1
-     - after the last read, before 175
-   * - vertex start, sums, reciprocal, split multiply, scale
-     - about 10
-     - vertex known by 141
+     - 121, the cycle after the last read
+   * - vertex start, N, reciprocal, split multiply, shift, limit, scale
+     - 9
+     - vertex known at 139
    * - buffer slot claim, association start
      -
      - 141
@@ -90,8 +91,8 @@ The store buffer of event n is last read at 156 and is rewritten by event n+2
 from cycle 175. Its histogram bank is cleared after the scan and refilled by
 event n+2 from cycle 175. The peak holds its result from its last comparison
 until the next scan ends, the vertex from its last stage until the next vertex
-start, and the ingest holds the context until the next event's cycle 89, which is 175
-at the earliest, so each is still valid when the next step takes it. An event
+start, and the ingest holds the context until the next event's cycle 89,
+which is 175 at the earliest, so each is still valid when the next step takes it. An event
 sends at most 65 beats, so the output keeps up with one event every 86 cycles.
 
 Units
@@ -115,21 +116,22 @@ Units
        weights. The scanned bank is read eight bins a cycle and cleared in
        one cycle on request.
    * - peak (``lpw_pvf_peak``)
-     - Reads eight bins a cycle and keeps the previous eight, so each step has
-       the sixteen bins that its eight window starts need. The first read only
-       fills the held group, so nothing left from the previous scan is
-       compared, and one more step after the last read takes zeros as the
-       upper group. Prefix sums give
-       each window sum as a difference of two. Windows that reach past the
-       last bin are masked. A comparison tree prefers the lower start on a
-       tie, and the running maximum replaces its entry only on a larger sum,
-       keeping the start, the sum and the eight bins from the start on. The
-       bins past W are zeroed when the result is held.
+     - Reads eight bins a cycle and keeps the running prefix sums of the
+       eight bins before them, so each step forms the sums of the eight
+       windows that end in the newest group as differences of two prefix
+       sums. Windows that would start below bin 0 are masked, which leaves
+       exactly the windows that lie wholly inside the histogram, and the scan
+       ends with its last read. A comparison tree prefers the lower start on
+       a tie. The running maximum starts every scan at start 0 and sum 0,
+       replaces its entry only on a larger sum, and keeps the start, the sum
+       and the W bins of the window (zero past W), so nothing of the previous
+       scan is compared. The bank is cleared in the cycle after the last read.
    * - vertex (``lpw_pvf_vertex``)
-     - Adds S and N over the captured bins, finds the leading one of S, reads
-       the reciprocal table (a constant table of 256 entries), multiplies N by
-       the reciprocal in two halves over two stages, shifts, limits, and
-       scales by the bin width. No divide.
+     - Takes S as the peak's window sum and adds N over the captured bins,
+       finds the leading one of S, reads the reciprocal table (a constant
+       table of 256 entries, built at elaboration), multiplies N by the
+       reciprocal in four partial products over two stages, shifts, limits,
+       and scales by the bin width. No divide. The vertex is known at 139.
    * - associate (``lpw_pvf_assoc``)
      - Reads eight tracks a cycle from the stored buffer, finds each one's eta
        region, compares its distance from the vertex with the region's dz cut
