@@ -46,13 +46,16 @@ def peak(hist, window):
     return start, int(sums[start]), captured
 
 
-def mean(total, moment, window):
+def mean_unlimited(total, moment):
     if total == 0:
         return 0
     exponent = total.bit_length() - 1
     fraction = ((total << (22 - exponent)) >> 14) - 256
-    scaled = (moment * RECIP[fraction] + (1 << (exponent + 2))) >> (exponent + 3)
-    return min(scaled, (window - 1) << 8)
+    return (moment * RECIP[fraction] + (1 << (exponent + 2))) >> (exponent + 3)
+
+
+def mean(total, moment, window):
+    return min(mean_unlimited(total, moment), (window - 1) << 8)
 
 
 def vertex(start, captured, cfg):
