@@ -269,6 +269,8 @@ module tb_pvf_peak_vertex;
   int peak_next;
   int vertex_next;
   int clear_event;
+  int peak_held;
+  int vertex_held;
   bit [Groups-1:0] groups_seen;
   int clears;
   int fills;
@@ -348,6 +350,8 @@ module tb_pvf_peak_vertex;
       end
       skip_killed();
       clear_event = -1;
+      peak_held   = -1;
+      vertex_held = -1;
     end else begin
       // peak result
       skip_killed();
@@ -358,11 +362,16 @@ module tb_pvf_peak_vertex;
           fail($sformatf("%s: peak_valid in its start cycle", tag(peak_next)));
         end else begin
           check_peak(peak_next, "peak");
+          peak_held = peak_next;
           peak_next++;
         end
       end else if (peak_next < started && cycle >= events[peak_next].start + PeakCycles) begin
         fail($sformatf("%s: no peak_valid by cycle %0d", tag(peak_next), TimeVertexStart));
         peak_next++;
+      end
+      if (!peak_valid && peak_held >= 0 && peak !== events[peak_held].peak) begin
+        check_peak(peak_held, "peak changed before the next peak_valid");
+        peak_held = -1;
       end
       if (vertex_start && vertex_next < started)
         check_peak(vertex_next, "peak at the vertex start");
@@ -373,6 +382,7 @@ module tb_pvf_peak_vertex;
           fail($sformatf("vertex_valid without a start at cycle %0d", cycle));
         end else begin
           check_vertex(vertex_next, "vertex");
+          vertex_held = vertex_next;
           vertex_next++;
         end
       end else if (vertex_next < started
@@ -380,9 +390,12 @@ module tb_pvf_peak_vertex;
         fail($sformatf("%s: no vertex_valid by cycle %0d", tag(vertex_next), TimeClaim - 1));
         vertex_next++;
       end
-      if (vertex_next > 0 && !events[vertex_next-1].killed
-          && cycle == events[vertex_next-1].start + ClaimCycles) begin
-        check_vertex(vertex_next - 1, "vertex at the claim");
+      if (!vertex_valid && vertex_held >= 0 && vertex !== events[vertex_held].vertex) begin
+        check_vertex(vertex_held, "vertex changed before the next vertex_valid");
+        vertex_held = -1;
+      end
+      if (vertex_held >= 0 && cycle == events[vertex_held].start + ClaimCycles) begin
+        check_vertex(vertex_held, "vertex at the claim");
       end
 
       // reads and the clear of the scanned bank
@@ -478,6 +491,8 @@ module tb_pvf_peak_vertex;
     peak_next = 0;
     vertex_next = 0;
     clear_event = -1;
+    peak_held = -1;
+    vertex_held = -1;
     groups_seen = '0;
     clears = 0;
     fills = 0;
