@@ -273,6 +273,13 @@ module tb_pvf_peak_vertex;
   int vertex_held;
   bit [Groups-1:0] groups_seen;
   int clears;
+  int peak_latency;
+  int vertex_latency;
+  int clear_latency;
+
+  function automatic int max(input int a, input int b);
+    return a > b ? a : b;
+  endfunction
   int fills;
 
   function automatic string tag(input int e);
@@ -363,6 +370,7 @@ module tb_pvf_peak_vertex;
         end else begin
           check_peak(peak_next, "peak");
           peak_held = peak_next;
+          peak_latency = max(peak_latency, cycle - events[peak_next].start);
           peak_next++;
         end
       end else if (peak_next < started && cycle >= events[peak_next].start + PeakCycles) begin
@@ -383,6 +391,7 @@ module tb_pvf_peak_vertex;
         end else begin
           check_vertex(vertex_next, "vertex");
           vertex_held = vertex_next;
+          vertex_latency = max(vertex_latency, cycle - events[vertex_next].start - PeakCycles);
           vertex_next++;
         end
       end else if (vertex_next < started
@@ -415,6 +424,7 @@ module tb_pvf_peak_vertex;
                 events[clear_event].bank
                 ));
           check(&groups_seen, $sformatf("%s: clear before every group was read", tag(clear_event)));
+          clear_latency = max(clear_latency, cycle - events[clear_event].start);
           clear_event = -1;
           clears++;
         end
@@ -495,6 +505,9 @@ module tb_pvf_peak_vertex;
     vertex_held = -1;
     groups_seen = '0;
     clears = 0;
+    peak_latency = 0;
+    vertex_latency = 0;
+    clear_latency = 0;
     fills = 0;
     next_fill = 0;
     drive_next = 0;
@@ -536,6 +549,10 @@ module tb_pvf_peak_vertex;
     if ($test$plusargs("verbose")) begin
       $display("tb_pvf_peak_vertex: %0d events, %0d clears, %0d cycles", event_count, clears,
                cycle);
+      $display("tb_pvf_peak_vertex: latest peak_valid %0d, clear %0d after the peak start",
+               peak_latency, clear_latency);
+      $display("tb_pvf_peak_vertex: latest vertex_valid %0d after the vertex start",
+               vertex_latency);
     end
     $display("tb_pvf_peak_vertex: %0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "tb_pvf_peak_vertex: %0d checks failed", failed);
