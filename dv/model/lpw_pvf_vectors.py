@@ -19,6 +19,7 @@ SLOT = 86
 class Writer:
     def __init__(self, bins, seed):
         self.bins = bins
+        self.widest = pa.max_width_shift(bins)
         self.rng = np.random.default_rng(seed)
         self.lines = [f"# written by dv/model/{os.path.basename(__file__)} from the arithmetic model, "
                       "do not edit", f"bins {bins}"]
@@ -36,7 +37,7 @@ class Writer:
 
     def event(self, hist, window, offset=-2048, width_shift=4, min_sum=40, gap=SLOT):
         hist = [int(v) for v in hist]
-        assert len(hist) == self.bins and 1 <= window <= 8 and 0 <= width_shift <= 4
+        assert len(hist) == self.bins and 1 <= window <= 8 and 0 <= width_shift <= self.widest
         assert min(hist) >= 0 and sum(hist) <= FULL_SCALE, "histogram past full scale"
         last = self.reach(offset, width_shift)
         assert all(v == 0 for v in hist[last + 1:]), "weight in a bin that no z0 reaches"
@@ -78,7 +79,7 @@ class Writer:
         return hist
 
     def random_cfg(self):
-        width_shift = self.integer(0, 4)
+        width_shift = self.integer(0, self.widest)
         low = -2048
         high = 2047 - (self.bins - 1 << width_shift) if self.rng.random() < 0.7 else 2047
         return self.integer(1, 8), self.integer(low, max(low, high)), width_shift
@@ -87,7 +88,7 @@ class Writer:
 def write(bins, seed):
     out = Writer(bins, seed)
     last = bins - 1
-    middle = [1, 7, 8, 9, 15, 16, 100, bins // 2 - 1, bins // 2, last - 8, last - 7, last - 1]
+    middle = sorted({1, 7, 8, 9, 15, 16, bins // 3, bins // 2 - 1, bins // 2, last - 8, last - 7, last - 1})
 
     out.group("empty histogram")
     for window in range(1, 9):
@@ -170,7 +171,7 @@ def write(bins, seed):
             out.event(hist, window, min_sum=out.integer(0, 2000))
 
     out.group("every bin width")
-    for width_shift in range(5):
+    for width_shift in range(out.widest + 1):
         for _ in range(10):
             offset = out.integer(-2048, 2047 - (last << width_shift))
             centre = offset + out.integer(0, last << width_shift)
@@ -180,7 +181,7 @@ def write(bins, seed):
                       min_sum=out.integer(0, 3000))
 
     out.group("offsets at both ends")
-    for width_shift in range(5):
+    for width_shift in range(out.widest + 1):
         for offset in (-2048, 2047, 2047 - (last << width_shift), 2047 - (7 << width_shift)):
             hist = out.empty()
             reach = out.reach(offset, width_shift)
@@ -210,7 +211,7 @@ def write(bins, seed):
             start = out.integer(0, bins - window)
             for i, part in enumerate(out.split(FULL_SCALE, window)):
                 hist[start + i] = part
-            out.event(hist, window, width_shift=out.integer(0, 4), offset=-2048, min_sum=0)
+            out.event(hist, window, width_shift=out.integer(0, out.widest), offset=-2048, min_sum=0)
         hist = out.empty()
         hist[bins - 1] = FULL_SCALE
         out.event(hist, window, min_sum=0)
@@ -222,7 +223,7 @@ def write(bins, seed):
             start = out.integer(0, bins - window)
             e = out.integer(8, 22)
             hist[start + window - 1] = min(FULL_SCALE, (1 << e) + out.integer((1 << e) // 2, (1 << e) - 1))
-            out.event(hist, window, width_shift=out.integer(0, 4), min_sum=0)
+            out.event(hist, window, width_shift=out.integer(0, out.widest), min_sum=0)
 
     out.group("random sparse histograms")
     for _ in range(60):
@@ -235,7 +236,7 @@ def write(bins, seed):
     out.group("random dense histograms")
     for _ in range(40):
         window = out.integer(1, 8)
-        width_shift = out.integer(0, 4)
+        width_shift = out.integer(0, out.widest)
         offset = out.integer(-2048, 2047 - (last << width_shift))
         ceiling = out.integer(1, FULL_SCALE // bins)
         hist = [out.integer(1 if out.rng.random() < 0.8 else 0, ceiling) for _ in range(bins)]
@@ -273,8 +274,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--output", default=os.path.join(ROOT, OUTPUT))
     parser.add_argument("--seed", type=int, default=11)
+    parser.add_argument("--bins", type=int, default=BINS)
     args = parser.parse_args()
-    out = write(BINS, args.seed)
+    out = write(args.bins, args.seed)
     os.makedirs(os.path.dirname(args.output), exist_ok=True)
     with open(args.output, "w") as handle:
         handle.write("\n".join(out.lines) + "\n")

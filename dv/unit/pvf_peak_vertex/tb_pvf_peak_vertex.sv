@@ -1,10 +1,14 @@
 `timescale 1ns / 1ps
 
+`ifndef TB_BINS
+`define TB_BINS 256
+`endif
+
 module tb_pvf_peak_vertex;
   import lpw_pvf_pkg::*;
   import tb_unit_pkg::*;
 
-  localparam int Bins = 256;
+  localparam int Bins = `TB_BINS;
   localparam int Groups = Bins / ScanBins;
   localparam int GroupWidth = BinIndexWidth - 3;
   localparam int PeakCycles = TimeVertexStart - TimeSwap;
@@ -425,7 +429,7 @@ module tb_pvf_peak_vertex;
                 ));
           check(&groups_seen, $sformatf("%s: clear before every group was read", tag(clear_event)));
           clear_latency = max(clear_latency, cycle - events[clear_event].start);
-          clear_event = -1;
+          clear_event   = -1;
           clears++;
         end
         for (int i = 0; i < Bins; i++) hist[clear_bank][i] <= '0;
