@@ -111,7 +111,7 @@ module lpw_pvf_assoc
   logic [GroupWidth-1:0] measure_group;
   track_t [GroupTracks-1:0] measure_tracks;
   logic [GroupTracks-1:0] measure_present;
-  logic [GroupTracks-1:0] measure_quality;
+  logic [GroupTracks-1:0] measure_eligible;
   logic [GroupTracks-1:0][AbsEtaWidth-1:0] measure_eta;
   logic [GroupTracks-1:0][DistanceWidth-1:0] measure_dz;
   logic [GroupTracks-1:0] slot_present;
@@ -159,7 +159,7 @@ module lpw_pvf_assoc
       measure_eta <= abs_eta;
       measure_dz <= distance;
       for (int k = 0; k < GroupTracks; k++) begin
-        measure_quality[k] <= event_valid && fetch_tracks[k].quality >= quality_cut;
+        measure_eligible[k] <= event_valid && fetch_tracks[k].quality >= quality_cut;
       end
     end
   end
@@ -181,10 +181,11 @@ module lpw_pvf_assoc
       for (int r = 0; r < Regions; r++) begin
         within_cut[r] = measure_dz[k] <= DistanceWidth'(dz_cut[r]);
       end
-      track_pv[k] = measure_quality[k] && within_cut[region];
+      track_pv[k] = measure_eligible[k] && within_cut[region];
     end
   end
 
+  // associated group
   logic   [GroupTracks-1:0] out_present;
   track_t [GroupTracks-1:0] out_words;
 
