@@ -2,14 +2,16 @@
 
 module tb_consumer
   import tb_pkg::*;
-(
-    input  logic         clk,
-    input  logic         rst_n,
-    input  logic         tvalid,
-    output logic         tready,
-    input  logic [127:0] tdata,
-    input  logic         tlast,
-    input  logic [ 17:0] tuser
+#(
+    parameter int unsigned TUSER_WIDTH = 18
+) (
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   tvalid,
+    output logic                   tready,
+    input  logic [          127:0] tdata,
+    input  logic                   tlast,
+    input  logic [TUSER_WIDTH-1:0] tuser
 );
 
   typedef enum int {
