@@ -1,0 +1,822 @@
+`timescale 1ns / 1ps
+
+package tb_pvf_pkg;
+
+  // records of stim.txt
+  typedef enum int {
+    RecWrite,
+    RecRead,
+    RecEvent,
+    RecBeat,
+    RecDrain,
+    RecResetCore,
+    RecResetApb,
+    RecCounters
+  } rec_kind_e;
+
+  typedef struct {
+    rec_kind_e kind;
+    logic [11:0] addr;
+    logic [31:0] data;
+    bit err;
+    int event_index;
+    int idle;
+    bit last;
+    logic [127:0] beat;
+    int cycles;
+    int phase;
+    int epoch;
+    int line;
+  } stim_rec_t;
+
+  // configuration fields that the testbench recomputes pv from
+  typedef struct {
+    logic signed [11:0] offset;
+    int width_shift;
+    int window;
+    int quality_cut;
+    int pt_cut;
+    int pt_saturation;
+    int min_sum;
+    int region_last;
+    int eta_bound[3];
+    int dz_cut[4];
+  } cfg_t;
+
+  // records of expect.txt, one entry an event
+  typedef struct {
+    int event_index;
+    int epoch;
+    int seq;
+    bit truncated;
+    bit overlong;
+    int stored;
+    bit valid;
+    int z0;
+    int peak_bin;
+    int sum;
+    int filled;
+    int flagged;
+    int first_word;
+    bit have_vertex;
+    bit have_counts;
+    int tracks_in;
+    int tracks_truncated;
+    int count_filled;
+    int outside;
+    int count_flagged;
+    int no_vertex;
+  } out_rec_t;
+
+  // register map
+  localparam logic [11:0] AddrId = 12'h000;
+  localparam logic [11:0] AddrControl = 12'h004;
+  localparam logic [11:0] AddrStatus = 12'h008;
+  localparam logic [11:0] AddrApplyEvent = 12'h00C;
+  localparam logic [11:0] AddrHist = 12'h010;
+  localparam logic [11:0] AddrWindow = 12'h014;
+  localparam logic [11:0] AddrTrackCut = 12'h018;
+  localparam logic [11:0] AddrPtSaturation = 12'h01C;
+  localparam logic [11:0] AddrMinSum = 12'h020;
+  localparam logic [11:0] AddrRegions = 12'h024;
+  localparam logic [11:0] AddrEtaBound01 = 12'h028;
+  localparam logic [11:0] AddrEtaBound2 = 12'h02C;
+  localparam logic [11:0] AddrDzCut01 = 12'h030;
+  localparam logic [11:0] AddrDzCut23 = 12'h034;
+  localparam logic [11:0] AddrVertexEvent = 12'h040;
+  localparam logic [11:0] AddrVertex = 12'h044;
+  localparam logic [11:0] AddrVertexSum = 12'h048;
+  localparam logic [11:0] AddrSnapshotSeq = 12'h118;
+  localparam logic [31:0] IdValue = 32'h4C56_0100;
+  localparam logic [31:0] ControlApply = 32'h1;
+  localparam logic [31:0] ControlClear = 32'h2;
+  localparam logic [31:0] ControlSnapshot = 32'h4;
+  localparam logic [31:0] HistReset = 32'h0004_0800;
+
+  localparam int Counters = 14;
+  string CounterName[Counters] = '{
+      "EVENTS_IN",
+      "EVENTS_OUT",
+      "EVENTS_DROPPED",
+      "EVENTS_OVERLONG",
+      "EVENTS_TRUNCATED",
+      "EVENTS_NO_VERTEX",
+      "TRACKS_IN",
+      "TRACKS_TRUNCATED",
+      "TRACKS_DISCARDED",
+      "TRACKS_FILLED",
+      "TRACKS_OUTSIDE",
+      "TRACKS_FLAGGED",
+      "TRACKS_SENT",
+      "TRACKS_DROPPED"
+  };
+  localparam int CounterEventsIn = 0;
+  localparam int CounterEventsOut = 1;
+  localparam int CounterEventsDropped = 2;
+  localparam int CounterEventsOverlong = 3;
+  localparam int CounterEventsTruncated = 4;
+  localparam int CounterEventsNoVertex = 5;
+  localparam int CounterTracksIn = 6;
+  localparam int CounterTracksTruncated = 7;
+  localparam int CounterTracksDiscarded = 8;
+  localparam int CounterTracksFilled = 9;
+  localparam int CounterTracksOutside = 10;
+  localparam int CounterTracksFlagged = 11;
+  localparam int CounterTracksSent = 12;
+  localparam int CounterTracksDropped = 13;
+  localparam logic [11:0] CounterAddr[Counters] = '{
+      12'h100,
+      12'h104,
+      12'h108,
+      12'h10C,
+      12'h110,
+      12'h114,
+      12'h120,
+      12'h124,
+      12'h128,
+      12'h12C,
+      12'h130,
+      12'h134,
+      12'h138,
+      12'h13C
+  };
+
+  // schedule figures of the interface specification
+  localparam int SlotCycles = 86;
+  localparam int WindowCycles = 86;
+  localparam int ClaimCycles = 141;
+  localparam int RetireCycles = 166;
+  localparam int FirstOutCycles = 168;
+  localparam int BeatCountCycles = 3;
+  localparam int ReadyBoundPclk = 16;
+  localparam int ReadyBoundClk = 16;
+
+  typedef logic [Counters-1:0][31:0] counter_vec_t;
+
+  typedef struct {
+    longint at;
+    counter_vec_t delta;
+  } increment_t;
+
+  // case contents
+  int case_tracks;
+  int case_bins;
+  stim_rec_t stim[$];
+  cfg_t event_cfg[int];
+  out_rec_t out_exp[int];
+  logic [63:0] out_words_exp[$];
+  int discard_exp[int];
+  int prev_upstream[$];
+  int prev_apb[$];
+  int prev_drain[$];
+  int prev_event[$];
+  int prev_counters[$];
+  int epochs;
+
+  // progress of the record streams
+  int upstream_done;
+  int apb_done;
+  int apb_started;
+  int reset_state[int];
+  int drain_state[int];
+  int drain_request;
+  int drain_ack;
+  int epoch_now;
+  int last_retired;
+  realtime reset_release_time;
+  realtime clk_period_ns;
+  realtime pclk_period_ns;
+
+  // counter increments since the last core reset, at their clk edges
+  longint clk_edge;
+  realtime clk_edge_time;
+  longint clk_period_ps;
+  realtime apb_setup_time;
+  longint last_event_edge;
+  increment_t increments[$];
+  counter_vec_t baselines[$];
+  counter_vec_t snapshot_last;
+  bit snapshot_known;
+  bit snapshot_ordered;
+  int snapshots_done;
+  counter_vec_t harvested;
+  bit harvest_known;
+
+  // results
+  int checks_passed;
+  int checks_failed;
+  int cover_count[string];
+
+  function automatic cfg_t cfg_default();
+    cfg_t cfg;
+    cfg.offset = -12'sd2048;
+    cfg.width_shift = 4;
+    cfg.window = 3;
+    cfg.quality_cut = 1;
+    cfg.pt_cut = 8;
+    cfg.pt_saturation = 400;
+    cfg.min_sum = 40;
+    cfg.region_last = 0;
+    cfg.eta_bound = '{344, 573, 688};
+    cfg.dz_cut = '{80, 120, 160, 200};
+    return cfg;
+  endfunction
+
+  // a staged register written with the data that the model accepted
+  function automatic void cfg_write(ref cfg_t cfg, input logic [11:0] addr, logic [31:0] data);
+    case (addr)
+      AddrHist: begin
+        cfg.offset = data[11:0];
+        cfg.width_shift = int'(data[18:16]);
+      end
+      AddrWindow: cfg.window = int'(data[3:0]);
+      AddrTrackCut: begin
+        cfg.quality_cut = int'(data[2:0]);
+        cfg.pt_cut = int'(data[31:16]);
+      end
+      AddrPtSaturation: cfg.pt_saturation = int'(data[15:0]);
+      AddrMinSum: cfg.min_sum = int'(data[22:0]);
+      AddrRegions: cfg.region_last = int'(data[1:0]);
+      AddrEtaBound01: begin
+        cfg.eta_bound[0] = int'(data[11:0]);
+        cfg.eta_bound[1] = int'(data[27:16]);
+      end
+      AddrEtaBound2: cfg.eta_bound[2] = int'(data[11:0]);
+      AddrDzCut01: begin
+        cfg.dz_cut[0] = int'(data[15:0]);
+        cfg.dz_cut[1] = int'(data[31:16]);
+      end
+      AddrDzCut23: begin
+        cfg.dz_cut[2] = int'(data[15:0]);
+        cfg.dz_cut[3] = int'(data[31:16]);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // association rule of the arithmetic specification
+  function automatic bit pv_of(cfg_t cfg, logic [63:0] word, bit valid, int vertex_z0);
+    int abs_eta;
+    int region;
+    int z0;
+    int dz;
+    abs_eta = int'($signed(word[27:16]));
+    if (abs_eta < 0) abs_eta = -abs_eta;
+    region = 0;
+    for (int i = 0; i < cfg.region_last; i++) if (abs_eta >= cfg.eta_bound[i]) region++;
+    z0 = int'($signed(word[59:48]));
+    dz = z0 * 8 - vertex_z0;
+    if (dz < 0) dz = -dz;
+    return valid && int'(word[45:43]) >= cfg.quality_cut && dz <= cfg.dz_cut[region];
+  endfunction
+
+  function automatic int key(int epoch, int seq);
+    return epoch * 65536 + seq;
+  endfunction
+
+  function automatic void pass();
+    checks_passed++;
+  endfunction
+
+  function automatic void fail(string text);
+    checks_failed++;
+    if (checks_failed <= 50) $display("%t ERROR: %s", $realtime, text);
+    if (checks_failed == 50) $display("%t ERROR: further errors are counted only", $realtime);
+  endfunction
+
+  function automatic void check(bit ok, string text);
+    if (ok) pass();
+    else fail(text);
+  endfunction
+
+  function automatic void cover_hit(string name);
+    if (cover_count.exists(name)) cover_count[name]++;
+    else cover_count[name] = 1;
+  endfunction
+
+  function automatic void cover_declare(string name);
+    if (!cover_count.exists(name)) cover_count[name] = 0;
+  endfunction
+
+  // xorshift32, so both simulators draw the same traffic from one seed
+  function automatic int unsigned next_random(ref int unsigned state);
+    int unsigned x;
+    x = state;
+    x ^= x << 13;
+    x ^= x >> 17;
+    x ^= x << 5;
+    state = x;
+    return x;
+  endfunction
+
+  function automatic int unsigned seed_state(int unsigned seed, int unsigned stream);
+    int unsigned state;
+    state = seed * 32'h9E37_79B9 + stream * 32'h85EB_CA6B + 32'h1234_5677;
+    if (state == 0) state = 1;
+    void'(next_random(state));
+    void'(next_random(state));
+    return state;
+  endfunction
+
+  function automatic bit is_counter(logic [11:0] addr);
+    for (int i = 0; i < Counters; i++) if (CounterAddr[i] == addr) return 1;
+    return 0;
+  endfunction
+
+  function automatic int first_token(string line, output string token);
+    int count;
+    token = "";
+    count = $sscanf(line, "%s", token);
+    return count;
+  endfunction
+
+  function automatic bit blank_line(string line);
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == "#") return 1;
+      if (line[i] != " " && line[i] != "\t" && line[i] != "\n" && line[i] != 8'd13) return 0;
+    end
+    return 1;
+  endfunction
+
+  // the header names the build that the case was written for
+  function automatic void read_header(string line, string path);
+    int position;
+    int track_count;
+    int bin_count;
+    for (position = 0; position + 7 < line.len(); position++)
+    if (line.substr(position, position + 6) == "tracks ") break;
+    if (position + 7 >= line.len()) return;
+    if ($sscanf(
+            line.substr(position, line.len() - 1), "tracks %d, bins %d", track_count, bin_count
+        ) == 2) begin
+      case_tracks = track_count;
+      case_bins   = bin_count;
+    end else begin
+      fail($sformatf("%s: cannot parse the header '%s'", path, line));
+    end
+  endfunction
+
+  function automatic bit read_stim(string path);
+    int fd;
+    string line;
+    string token;
+    string which;
+    string reset_word;
+    int line_number;
+    int epoch;
+    int last_upstream;
+    int last_apb;
+    int last_drain;
+    int last_event;
+    int last_counters;
+    int items;
+    stim_rec_t rec;
+    cfg_t staged;
+    cfg_t active;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return 0;
+    end
+    epoch = 0;
+    line_number = 0;
+    staged = cfg_default();
+    active = cfg_default();
+    while (!$feof(
+        fd
+    )) begin
+      line = "";
+      if ($fgets(line, fd) == 0) break;
+      line_number++;
+      if (line_number <= 2 && line.len() > 7 && line.substr(0, 5) == "# case")
+        read_header(line, path);
+      if (blank_line(line)) continue;
+      void'(first_token(line, token));
+      rec = '{
+          kind: RecDrain,
+          addr: 0,
+          data: 0,
+          err: 0,
+          event_index: 0,
+          idle: 0,
+          last: 0,
+          beat: 0,
+          cycles: 0,
+          phase: 0,
+          epoch: epoch,
+          line: line_number
+      };
+      items = 0;
+      case (token)
+        "W": begin
+          rec.kind = RecWrite;
+          items = $sscanf(line, "%s %h %h %d", token, rec.addr, rec.data, rec.err) - 3;
+          if (items == 1 && !rec.err) begin
+            if (rec.addr == AddrControl && rec.data[0]) active = staged;
+            else cfg_write(staged, rec.addr, rec.data);
+          end
+        end
+        "R": begin
+          rec.kind = RecRead;
+          items = $sscanf(line, "%s %h %h %d", token, rec.addr, rec.data, rec.err) - 3;
+        end
+        "E": begin
+          rec.kind = RecEvent;
+          items = $sscanf(line, "%s %d %d", token, rec.event_index, rec.idle) - 2;
+          if (items == 1) event_cfg[rec.event_index] = active;
+        end
+        "B": begin
+          rec.kind = RecBeat;
+          items = $sscanf(line, "%s %d %d %h", token, rec.idle, rec.last, rec.beat) - 3;
+        end
+        "D": begin
+          rec.kind = RecDrain;
+          items = 1;
+        end
+        "K": begin
+          rec.kind = RecCounters;
+          reset_word = "";
+          items = $sscanf(line, "%s %s %d %s %d %d", token, which, rec.idle, reset_word, rec.phase,
+                          rec.cycles);
+          // a record without a reset gives EOF instead of 3 in Verilator, so that form
+          // is read again on its own
+          if (items != 6 && reset_word == "")
+            items = $sscanf(line, "%s %s %d", token, which, rec.idle);
+          if (items == 3) items = 1;
+          else if (items == 6 && reset_word == "apb" && rec.cycles > 0) items = 1;
+          else items = 0;
+          case (which)
+            "snap": rec.data = ControlSnapshot;
+            "clear": rec.data = ControlSnapshot | ControlClear;
+            "zero": rec.data = ControlClear;
+            "hold": rec.data = 0;
+            default: items = 0;
+          endcase
+
+          // only a snapshot numbers the write that a reset meets
+          if (rec.cycles > 0 && !rec.data[2]) items = 0;
+        end
+        "X": begin
+          items = $sscanf(line, "%s %s %d", token, which, rec.cycles) - 2;
+          if (which == "core") begin
+            rec.kind = RecResetCore;
+            epoch++;
+            staged = cfg_default();
+            active = cfg_default();
+          end else if (which == "apb") begin
+            rec.kind = RecResetApb;
+          end else begin
+            items = 0;
+          end
+        end
+        default: items = 0;
+      endcase
+      if (items != 1) begin
+        fail($sformatf("%s:%0d: cannot parse '%s'", path, line_number, line));
+        continue;
+      end
+      stim.push_back(rec);
+    end
+    $fclose(fd);
+    epochs = epoch + 1;
+
+    // the last record of each stream before every record
+    last_upstream = -1;
+    last_apb = -1;
+    last_drain = -1;
+    last_event = -1;
+    last_counters = -1;
+    foreach (stim[i]) begin
+      prev_upstream.push_back(last_upstream);
+      prev_apb.push_back(last_apb);
+      prev_drain.push_back(last_drain);
+      prev_event.push_back(last_event);
+      prev_counters.push_back(last_counters);
+      case (stim[i].kind)
+        RecEvent: begin
+          last_upstream = i;
+          last_event = i;
+        end
+        RecBeat: last_upstream = i;
+        RecWrite, RecRead: last_apb = i;
+        RecDrain: last_drain = i;
+        RecCounters: last_counters = i;
+        default: ;
+      endcase
+    end
+    return 1;
+  endfunction
+
+  // V, T and C records belong to the O record before them
+  function automatic bit read_expect(string path);
+    int fd;
+    string line;
+    string token;
+    int line_number;
+    int items;
+    int epoch;
+    int current;
+    int words_left;
+    int stim_line;
+    int discarded;
+    int number[6];
+    logic [63:0] word;
+    out_rec_t out;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return 0;
+    end
+    line_number = 0;
+    epoch = 0;
+    current = -1;
+    words_left = 0;
+    while (!$feof(
+        fd
+    )) begin
+      line = "";
+      if ($fgets(line, fd) == 0) break;
+      line_number++;
+      if (blank_line(line)) continue;
+      void'(first_token(line, token));
+      items = 0;
+      if (token != "T" && token != "V" && words_left != 0) begin
+        fail($sformatf(
+             "%s:%0d: event %0d lacks %0d track words", path, line_number, current, words_left));
+        words_left = 0;
+      end
+      case (token)
+        "X": begin
+          epoch++;
+          current = -1;
+          items   = 1;
+        end
+        "O": begin
+          items = $sscanf(
+              line,
+              "%s %d %d %d %d %d",
+              token,
+              number[0],
+              number[1],
+              number[2],
+              number[3],
+              number[4]
+          ) - 5;
+          if (items == 1) begin
+            out = '{default: 0};
+            out.event_index = number[0];
+            out.epoch = epoch;
+            out.seq = number[1];
+            out.truncated = number[2] != 0;
+            out.overlong = number[3] != 0;
+            out.stored = number[4];
+            out.first_word = out_words_exp.size();
+            current = out.event_index;
+            words_left = out.stored;
+            if (out_exp.exists(current))
+              fail($sformatf("%s:%0d: event %0d has two O records", path, line_number, current));
+            out_exp[current] = out;
+          end
+        end
+        "V": begin
+          items = $sscanf(
+              line,
+              "%s %d %d %d %d %d %d",
+              token,
+              number[0],
+              number[1],
+              number[2],
+              number[3],
+              number[4],
+              number[5]
+          ) - 6;
+          if (items == 1 && current >= 0) begin
+            out_exp[current].valid = number[0] != 0;
+            out_exp[current].z0 = number[1];
+            out_exp[current].peak_bin = number[2];
+            out_exp[current].sum = number[3];
+            out_exp[current].filled = number[4];
+            out_exp[current].flagged = number[5];
+            out_exp[current].have_vertex = 1;
+          end else begin
+            items = 0;
+          end
+        end
+        "T": begin
+          items = $sscanf(line, "%s %h", token, word) - 1;
+          if (items == 1 && words_left > 0) begin
+            out_words_exp.push_back(word);
+            words_left--;
+          end else begin
+            items = 0;
+          end
+        end
+        "C": begin
+          items = $sscanf(
+              line,
+              "%s %d %d %d %d %d %d",
+              token,
+              number[0],
+              number[1],
+              number[2],
+              number[3],
+              number[4],
+              number[5]
+          ) - 6;
+          if (items == 1 && current >= 0) begin
+            out_exp[current].tracks_in = number[0];
+            out_exp[current].tracks_truncated = number[1];
+            out_exp[current].count_filled = number[2];
+            out_exp[current].outside = number[3];
+            out_exp[current].count_flagged = number[4];
+            out_exp[current].no_vertex = number[5];
+            out_exp[current].have_counts = 1;
+          end else begin
+            items = 0;
+          end
+        end
+        "A": begin
+          items = $sscanf(line, "%s %d %d", token, stim_line, discarded) - 2;
+          if (items == 1) discard_exp[stim_line] = discarded;
+        end
+        default: items = 0;
+      endcase
+      if (items != 1) fail($sformatf("%s:%0d: cannot parse '%s'", path, line_number, line));
+    end
+    $fclose(fd);
+    if (words_left != 0)
+      fail($sformatf("%s: event %0d lacks %0d track words", path, current, words_left));
+    foreach (out_exp[i])
+    if (!out_exp[i].have_vertex || !out_exp[i].have_counts)
+      fail($sformatf("%s: event %0d lacks its V or C record", path, i));
+    return 1;
+  endfunction
+
+  // counts of an event at its retire edge, as if it were sent
+  function automatic counter_vec_t retire_counts(out_rec_t out);
+    counter_vec_t counts;
+    counts = '0;
+    counts[CounterEventsIn] = 1;
+    counts[CounterEventsOut] = 1;
+    counts[CounterEventsOverlong] = 32'(out.overlong);
+    counts[CounterEventsTruncated] = 32'(out.truncated);
+    counts[CounterEventsNoVertex] = 32'(out.no_vertex);
+    counts[CounterTracksIn] = 32'(out.tracks_in);
+    counts[CounterTracksTruncated] = 32'(out.tracks_truncated);
+    counts[CounterTracksFilled] = 32'(out.count_filled);
+    counts[CounterTracksOutside] = 32'(out.outside);
+    counts[CounterTracksFlagged] = 32'(out.count_flagged);
+    counts[CounterTracksSent] = 32'(out.stored);
+    return counts;
+  endfunction
+
+  // counter timeline
+
+  function automatic counter_vec_t counter_add(counter_vec_t a, counter_vec_t b);
+    counter_vec_t sum;
+    for (int c = 0; c < Counters; c++) sum[c] = a[c] + b[c];
+    return sum;
+  endfunction
+
+  function automatic counter_vec_t counter_sub(counter_vec_t a, counter_vec_t b);
+    counter_vec_t difference;
+    for (int c = 0; c < Counters; c++) difference[c] = a[c] - b[c];
+    return difference;
+  endfunction
+
+  function automatic void counters_reset();
+    increments.delete();
+    baselines.delete();
+    baselines.push_back('0);
+    snapshot_last = '0;
+    snapshot_known = 1;
+    snapshot_ordered = 1;
+    snapshots_done = 0;
+    harvested = '0;
+    harvest_known = 1;
+    last_event_edge = -RetireCycles - 1;
+  endfunction
+
+  function automatic longint floor_div(longint dividend, longint divisor);
+    longint quotient;
+    quotient = dividend / divisor;
+    if (dividend % divisor != 0 && dividend < 0) quotient--;
+    return quotient;
+  endfunction
+
+  // clk edges are evenly spaced, so the edge number of any time follows from the last edge seen
+  function automatic longint edge_at_or_after(realtime at);
+    longint offset;
+    offset = longint'((at - clk_edge_time) * 1000.0);
+    return clk_edge - floor_div(-offset, clk_period_ps);
+  endfunction
+
+  function automatic longint edge_at_or_before(realtime at);
+    longint offset;
+    offset = longint'((at - clk_edge_time) * 1000.0);
+    return clk_edge + floor_div(offset, clk_period_ps);
+  endfunction
+
+  function automatic void add_increment(longint at, counter_vec_t delta);
+    increments.push_back('{at, delta});
+  endfunction
+
+  // sum of the increments made before each edge from first to last + 1
+  function automatic void counts_before(longint first, longint last, ref counter_vec_t sums[$]);
+    counter_vec_t running;
+    running = '0;
+    sums.delete();
+    foreach (increments[i])
+    if (increments[i].at < first) running = counter_add(running, increments[i].delta);
+    for (longint at = first; at <= last + 1; at++) begin
+      sums.push_back(running);
+      foreach (increments[i])
+      if (increments[i].at == at) running = counter_add(running, increments[i].delta);
+    end
+  endfunction
+
+  function automatic void add_unique(ref counter_vec_t set[$], input counter_vec_t value);
+    foreach (set[i]) if (set[i] == value) return;
+    set.push_back(value);
+  endfunction
+
+  function automatic string counter_text(counter_vec_t value);
+    string text;
+    text = "";
+    for (int c = 0; c < Counters; c++) text = {text, $sformatf(" %0d", value[c])};
+    return text;
+  endfunction
+
+  // tracks and events against their causes, modulo 2^32
+  function automatic bit counters_balance(counter_vec_t value);
+    logic [31:0] tracks;
+    tracks = value[CounterTracksTruncated] + value[CounterTracksDiscarded] +
+        value[CounterTracksSent] + value[CounterTracksDropped];
+    return value[CounterTracksIn] == tracks &&
+        value[CounterEventsIn] == value[CounterEventsOut] + value[CounterEventsDropped];
+  endfunction
+
+  // A snapshot performed at an edge from first to last must hold the increments
+  // made before that edge, less those made before the last clear. A clear in the
+  // same write restarts the counters from that edge.
+  function automatic void snapshot_check(counter_vec_t value, longint first, longint last,
+                                         bit clear, string where);
+    counter_vec_t sums[$];
+    counter_vec_t matched[$];
+    counter_vec_t cleared[$];
+    string value_text;
+    string start_text;
+    counts_before(first, last, sums);
+    for (int e = 0; e + 1 < sums.size(); e++) begin
+      foreach (baselines[b]) begin
+        if (value != counter_sub(sums[e], baselines[b])) continue;
+        add_unique(matched, baselines[b]);
+        if (clear) add_unique(cleared, sums[e]);
+      end
+    end
+    value_text = counter_text(value);
+    start_text = counter_text(counter_sub(sums[0], baselines[0]));
+    check(matched.size() > 0, $sformatf(
+          "%s: snapshot%s is no count of edges %0d to %0d, which start at%s",
+          where,
+          value_text,
+          first,
+          last,
+          start_text
+          ));
+    check(counters_balance(value), $sformatf("%s: snapshot%s does not balance", where, value_text));
+    cover_hit("counter_balance");
+    if (snapshot_ordered)
+      for (int c = 0; c < Counters; c++)
+      check(
+          value[c] - snapshot_last[c] < 32'h8000_0000, $sformatf(
+          "%s: counter %s falls from %0d to %0d", where, CounterName[c], snapshot_last[c], value[c]
+          ));
+    if (matched.size() > 0) baselines = matched;
+    if (clear && cleared.size() > 0) baselines = cleared;
+    if (sums[0] != sums[sums.size()-1]) cover_hit("snapshot_increment_in_window");
+    if (last_event_edge + RetireCycles >= first) cover_hit("snapshot_in_traffic");
+    if (clear) begin
+      harvested = counter_add(harvested, value);
+      cover_hit("snapshot_clear");
+    end
+    cover_hit("snapshot");
+    snapshot_last = value;
+    snapshot_known = 1;
+    snapshot_ordered = !clear;
+  endfunction
+
+  // a clear without a snapshot restarts the counters at one of the window's edges
+  function automatic void clear_performed(longint first, longint last);
+    counter_vec_t sums[$];
+    counts_before(first, last, sums);
+    baselines.delete();
+    for (int e = 0; e + 1 < sums.size(); e++) add_unique(baselines, sums[e]);
+    snapshot_ordered = 0;
+    harvest_known = 0;
+    if (last_event_edge + RetireCycles >= first) cover_hit("clear_in_traffic");
+  endfunction
+
+endpackage

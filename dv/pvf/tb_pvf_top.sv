@@ -1,0 +1,473 @@
+`timescale 1ns / 1ps
+
+`ifndef TB_TRACKS
+`define TB_TRACKS 128
+`endif
+
+`ifndef TB_BINS
+`define TB_BINS 256
+`endif
+
+module tb_pvf_top
+  import tb_pvf_pkg::*;
+#(
+    parameter int unsigned TRACKS = `TB_TRACKS,
+    parameter int unsigned BINS   = `TB_BINS
+);
+
+  localparam int BeatWidth = 128;
+  localparam int TuserWidth = 19;
+  localparam realtime ClkHigh = 0.869;
+  localparam realtime ClkLow = 0.870;
+  localparam int PowerOnCycles = 20;
+  localparam int TuserVertexBit = 18;
+
+  logic clk;
+  logic rst_n;
+  logic pclk;
+  logic presetn;
+
+  logic s_axis_tvalid;
+  logic s_axis_tready;
+  logic [BeatWidth-1:0] s_axis_tdata;
+  logic s_axis_tlast;
+  logic m_axis_tvalid;
+  logic m_axis_tready;
+  logic [BeatWidth-1:0] m_axis_tdata;
+  logic m_axis_tlast;
+  logic [TuserWidth-1:0] m_axis_tuser;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+
+  int unsigned seed;
+  int pclk_ps;
+  longint timeout_cycles;
+  string case_dir;
+
+  // clocks
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #(ClkLow) clk = 1'b1;
+      #(ClkHigh) clk = 1'b0;
+    end
+  end
+
+  initial begin
+    int unsigned state;
+    realtime high;
+    realtime low;
+    pclk = 1'b0;
+    pclk_ps = 2300;
+    seed = 1;
+    void'($value$plusargs("pclk_ps=%d", pclk_ps));
+    void'($value$plusargs("seed=%d", seed));
+    state = seed_state(seed, 11);
+    high = (pclk_ps / 2) / 1000.0;
+    low = (pclk_ps - pclk_ps / 2) / 1000.0;
+    clk_period_ns = ClkHigh + ClkLow;
+    clk_period_ps = longint'(clk_period_ns * 1000.0);
+    pclk_period_ns = pclk_ps / 1000.0;
+    #((next_random(state) % pclk_ps) / 1000.0);
+    forever begin
+      #(low) pclk = 1'b1;
+      #(high) pclk = 1'b0;
+    end
+  end
+
+  lpw_pvf_top #(
+      .TRACKS(TRACKS),
+      .BINS  (BINS)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pclk(pclk),
+      .presetn(presetn),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata(s_axis_tdata),
+      .s_axis_tlast(s_axis_tlast),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tlast(m_axis_tlast),
+      .m_axis_tuser(m_axis_tuser),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
+  );
+
+  tb_pvf_upstream u_upstream (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tvalid(s_axis_tvalid),
+      .tready(s_axis_tready),
+      .tdata(s_axis_tdata),
+      .tlast(s_axis_tlast)
+  );
+
+  tb_consumer #(
+      .TUSER_WIDTH(TuserWidth)
+  ) u_consumer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tvalid(m_axis_tvalid),
+      .tready(m_axis_tready),
+      .tdata(m_axis_tdata),
+      .tlast(m_axis_tlast),
+      .tuser(m_axis_tuser)
+  );
+
+  tb_pvf_apb_host #(
+      .BINS(BINS)
+  ) u_apb (
+      .pclk(pclk),
+      .presetn(presetn),
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
+  );
+
+  tb_pvf_scoreboard #(
+      .TRACKS(TRACKS),
+      .BINS  (BINS)
+  ) u_scoreboard (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_tvalid(s_axis_tvalid),
+      .s_tready(s_axis_tready),
+      .s_tdata(s_axis_tdata),
+      .s_tlast(s_axis_tlast),
+      .m_tvalid(m_axis_tvalid),
+      .m_tready(m_axis_tready),
+      .m_tdata(m_axis_tdata),
+      .m_tlast(m_axis_tlast),
+      .m_tuser(m_axis_tuser)
+  );
+
+  // an APB reset a given number of pclk edges into the counter write of record i
+  task automatic counter_write_reset(int i);
+    wait (apb_started > i);
+    check($realtime == apb_setup_time, $sformatf(
+          "stim line %0d: APB reset counted from %0.3f ns, the write started at %0.3f ns",
+          stim[i].line,
+          $realtime,
+          apb_setup_time
+          ));
+    repeat (stim[i].phase) @(posedge pclk);
+    @(negedge pclk);
+    presetn = 1'b0;
+    reset_state[i] = 1;
+    cover_hit("apb_reset");
+    repeat (stim[i].cycles) @(posedge pclk);
+    @(negedge pclk);
+    presetn = 1'b1;
+    reset_release_time = $realtime;
+    reset_state[i] = 2;
+  endtask
+
+  // resets of the stimulus, once every earlier record has started
+  task automatic reset_records();
+    int last_reset;
+    last_reset = -1;
+    for (int i = 0; i < stim.size(); i++) begin
+      if (stim[i].kind == RecCounters && stim[i].cycles > 0) begin
+        if (last_reset >= 0) wait (reset_state[last_reset] >= 3);
+        counter_write_reset(i);
+        last_reset = i;
+        continue;
+      end
+      if (stim[i].kind != RecResetCore && stim[i].kind != RecResetApb) continue;
+      wait (upstream_done > prev_upstream[i]);
+      wait (apb_started > prev_apb[i]);
+      if (prev_drain[i] >= 0) wait (drain_state.exists(prev_drain[i]));
+      if (last_reset >= 0) wait (reset_state[last_reset] >= 3);
+
+      // give the host's read a cycle to get under way, if it comes
+      for (int w = 0; w < 64 && !reset_state.exists(i); w++) @(posedge pclk);
+      if (reset_state.exists(i)) repeat (2) @(posedge clk);
+      if (stim[i].kind == RecResetCore) begin
+        @(negedge clk);
+        rst_n = 1'b0;
+        reset_state[i] = 1;
+        cover_hit("core_reset");
+        repeat (stim[i].cycles) @(posedge clk);
+        @(negedge clk);
+        rst_n = 1'b1;
+      end else begin
+        @(negedge pclk);
+        presetn = 1'b0;
+        reset_state[i] = 1;
+        cover_hit("apb_reset");
+        repeat (stim[i].cycles) @(posedge pclk);
+        @(negedge pclk);
+        presetn = 1'b1;
+      end
+      reset_release_time = $realtime;
+      reset_state[i] = 2;
+      last_reset = i;
+    end
+  endtask
+
+  // a last snapshot, and the records of the case that the run never met
+  task automatic check_counters();
+    counter_vec_t value;
+    counter_vec_t totals[$];
+    string harvest_text;
+    string totals_text;
+    bit ok;
+    @(negedge pclk);
+    u_apb.counters_access(ControlSnapshot, -1, "end of test", 1, value, ok);
+    if (!ok) return;
+
+    // what software reads and restarts, added up, must give the totals
+    counts_before(clk_edge, clk_edge, totals);
+    if (harvest_known) begin
+      harvest_text = counter_text(counter_add(harvested, value));
+      totals_text  = counter_text(totals[0]);
+      check(counter_add(harvested, value) === totals[0], $sformatf(
+            "snapshots taken with a clear and the last snapshot add up to%s, expected%s",
+            harvest_text,
+            totals_text
+            ));
+      cover_hit("counter_harvest");
+    end
+    foreach (out_exp[i])
+      check(u_scoreboard.claimed.exists(i), $sformatf(
+            "the case has a record of event %0d, which never reached its claim", i));
+    foreach (discard_exp[line])
+      fail($sformatf("the case has an A record of stim line %0d, which was not discarded", line));
+  endtask
+
+  task automatic summary();
+    $display("latency %s", u_scoreboard.latency_count > 0 ? $sformatf
+             ("%0d", u_scoreboard.latency_max) : "-");
+    $display("rate %s", u_scoreboard.rate_count > 0 ? $sformatf
+             ("%0.2f", real'(u_scoreboard.rate_sum) / u_scoreboard.rate_count) : "-");
+    $display(
+        "tb_pvf_top: %0d events in, %0d dropped, %0d forgotten at resets, %0d latency samples from %0d to %0d",
+        u_scoreboard.events_seen, u_scoreboard.events_dropped, u_scoreboard.events_forgotten,
+        u_scoreboard.latency_count, u_scoreboard.latency_min, u_scoreboard.latency_max);
+    foreach (cover_count[name]) $display("cover: %s %0d", name, cover_count[name]);
+    $display("tb_pvf_top: %0d passed, %0d failed", checks_passed, checks_failed);
+  endtask
+
+  task automatic finish();
+    summary();
+    if (checks_failed > 0) $fatal(1, "tb_pvf_top: %0d checks failed", checks_failed);
+    $finish;
+  endtask
+
+  initial begin
+    string names[$];
+
+    // a falling edge on both resets, whatever the start state
+    rst_n   = 1'b1;
+    presetn = 1'b1;
+    #0.001;
+    rst_n = 1'b0;
+    presetn = 1'b0;
+    upstream_done = 0;
+    apb_done = 0;
+    apb_started = 0;
+    drain_request = 0;
+    drain_ack = 0;
+    checks_passed = 0;
+    checks_failed = 0;
+    timeout_cycles = 2_000_000;
+    void'($value$plusargs("timeout=%d", timeout_cycles));
+    if (!$value$plusargs("case=%s", case_dir)) begin
+      fail("no +case=DIR given");
+      finish();
+    end
+
+    names = '{
+        "drop",
+        "drop_under_stall",
+        "event_empty",
+        "event_full",
+        "event_overlong",
+        "event_truncated",
+        "event_odd_words",
+        "event_no_vertex",
+        "track_outside",
+        "track_flagged",
+        "beat_discarded",
+        "overlong_input",
+        "back_to_back_event",
+        "first_beat_held",
+        "output_backpressure",
+        "vertex_beat_back_to_back",
+        "core_reset",
+        "apb_reset",
+        "core_reset_forgets_events",
+        "core_reset_in_flight",
+        "apb_reset_in_flight",
+        "pslverr_after_core_reset",
+        "pslverr_after_apb_reset",
+        "pslverr_address",
+        "pslverr_read_only",
+        "pslverr_read_control",
+        "pslverr_window",
+        "pslverr_hist",
+        "pslverr_apply",
+        "pslverr_pending",
+        "pslverr_strobe",
+        "apply",
+        "staged_write",
+        "counter_clear",
+        "vertex_readback",
+        "drain",
+        "counter_balance",
+        "counter_hold",
+        "snapshot",
+        "snapshot_in_traffic",
+        "snapshot_increment_in_window",
+        "snapshot_clear",
+        "clear_in_traffic",
+        "counter_harvest",
+        "snapshot_seq",
+        "snapshot_reset_completed",
+        "snapshot_reset_performed",
+        "snapshot_reset_lost"
+    };
+    foreach (names[i]) cover_declare(names[i]);
+
+    void'(read_stim({case_dir, "/stim.txt"}));
+    void'(read_expect({case_dir, "/expect.txt"}));
+    $display("tb_pvf_top: case %s, %0d records, %0d expected events, seed %0d, pclk %0d ps",
+             case_dir, stim.size(), out_exp.size(), seed, pclk_ps);
+    check(case_tracks == TRACKS && case_bins == BINS, $sformatf(
+          "the case is written for %0d tracks and %0d bins, the build has %0d and %0d",
+          case_tracks,
+          case_bins,
+          TRACKS,
+          BINS
+          ));
+
+    // power-on reset of both domains, then the first access after it
+    repeat (PowerOnCycles) @(posedge clk);
+    @(negedge pclk);
+    presetn = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b1;
+    reset_release_time = $realtime;
+    u_apb.probe(1, reset_release_time);
+    u_apb.strobe_check();
+
+    fork
+      u_upstream.run();
+      u_apb.run_records();
+      reset_records();
+    join
+
+    drain_request = stim.size() + 1;
+    wait (drain_ack == drain_request);
+    check_counters();
+    finish();
+  end
+
+  // watchdog
+  initial begin
+    longint cycles;
+    cycles = 0;
+    forever begin
+      @(posedge clk);
+      cycles++;
+      if (cycles == timeout_cycles) begin
+        fail($sformatf(
+             "watchdog: %0d cycles, records done upstream %0d APB %0d of %0d",
+             cycles,
+             upstream_done,
+             apb_done,
+             stim.size()
+             ));
+        finish();
+      end
+    end
+  end
+
+
+  // stream and APB rules at the ports
+  vertex_beat_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && m_axis_tready && m_axis_tlast |=> !m_axis_tvalid || m_axis_tuser[TuserVertexBit])
+  else fail("output event does not start with its vertex beat");
+
+  track_beats_follow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && m_axis_tready && !m_axis_tlast |=> m_axis_tvalid &&
+      !m_axis_tuser[TuserVertexBit] && m_axis_tuser[TuserVertexBit-1:0] == $past(
+      m_axis_tuser[TuserVertexBit-1:0]
+  ))
+  else fail("track beat late, or its tuser differs from the vertex beat's");
+
+  property held_until_ready(logic valid, logic ready, logic [BeatWidth+TuserWidth:0] payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
+  output_held :
+  assert property (held_until_ready(
+      m_axis_tvalid, m_axis_tready, {m_axis_tdata, m_axis_tlast, m_axis_tuser}
+  ))
+  else fail("m_axis beat not held until tready");
+
+  input_held :
+  assert property (held_until_ready(
+      s_axis_tvalid, s_axis_tready, {s_axis_tdata, s_axis_tlast, {TuserWidth{1'b0}}}
+  ))
+  else fail("s_axis beat not held until tready");
+
+  streams_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n && u_scoreboard.started |-> !s_axis_tready && !m_axis_tvalid)
+  else fail("stream active in core reset");
+
+  apb_response_known :
+  assert property (@(posedge pclk) disable iff (!presetn) psel && penable |-> !$isunknown(
+      pready
+  ) && (!pready || !$isunknown(
+      pslverr
+  )))
+  else fail("APB response unknown");
+
+  apb_read_data_known :
+  assert property (@(posedge pclk) disable iff (!presetn)
+      psel && penable && pready && !pwrite && !pslverr |-> !$isunknown(
+      prdata
+  ))
+  else fail("APB read data unknown");
+
+  apb_host_holds :
+  assert property (@(posedge pclk) disable iff (!presetn)
+      psel && !(penable && pready) |=> psel && penable && $stable(
+      {pwrite, paddr, pwdata, pstrb}
+  ))
+  else fail("APB request not held");
+
+endmodule
