@@ -448,6 +448,10 @@ module tb_pvf_top
   assert property (@(posedge clk) !rst_n && u_scoreboard.started |-> !s_axis_tready && !m_axis_tvalid)
   else fail("stream active in core reset");
 
+  apb_quiet_in_reset :
+  assert property (@(posedge pclk) !presetn |-> !pready && !pslverr && prdata == '0)
+  else fail("APB response driven while presetn is low");
+
   apb_response_known :
   assert property (@(posedge pclk) disable iff (!presetn) psel && penable |-> !$isunknown(
       pready
