@@ -120,6 +120,7 @@ module tb_pvf_scoreboard
     release_edge = 0;
     always_ready = 1;
     if ($value$plusargs("ready=%s", text)) always_ready = text == "always";
+    if ($test$plusargs("claim_edge")) always_ready = 0;
     latency_min = 0;
     latency_max = 0;
     latency_count = 0;

@@ -47,6 +47,9 @@ module tb_pvf_top
   logic pready;
   logic pslverr;
 
+  logic consumer_ready;
+  logic claim_hold;
+  bit claim_edge_mode;
   int unsigned seed;
   int pclk_ps;
   longint timeout_cycles;
@@ -112,6 +115,34 @@ module tb_pvf_top
       .pslverr(pslverr)
   );
 
+  // With +claim_edge the consumer keeps both buffer slots claimed and lets the
+  // older event's last beat be taken exactly at the next claim, or one cycle
+  // after it, in turn, so that the drop rule is met at its edge.
+  assign m_axis_tready = consumer_ready && !claim_hold;
+
+  initial claim_edge_mode = $test$plusargs("claim_edge");
+
+  always @(negedge clk) begin
+    longint upcoming;
+    longint claim_at;
+    int head;
+    int left;
+    claim_hold <= 1'b0;
+    if (claim_edge_mode && rst_n &&
+        u_scoreboard.claim_next < u_scoreboard.event_count &&
+        u_scoreboard.out_order.size() > 0) begin
+      upcoming = u_scoreboard.edge_count;
+      claim_at = u_scoreboard.events[u_scoreboard.claim_next].t0 + ClaimCycles +
+          (u_scoreboard.claim_next % 2);
+      head = u_scoreboard.out_order[0];
+      left = 1 + (u_scoreboard.events[head].stored + 1) / 2 -
+          (u_scoreboard.out_active ? u_scoreboard.out_beat : 0);
+      if (u_scoreboard.occupied < 2 || upcoming <= claim_at - left) claim_hold <= 1'b1;
+      if (claim_hold && u_scoreboard.occupied == 2 && upcoming == claim_at - left + 1)
+        cover_hit("last_beat_at_claim_edge");
+    end
+  end
+
   tb_pvf_upstream u_upstream (
       .clk(clk),
       .rst_n(rst_n),
@@ -127,7 +158,7 @@ module tb_pvf_top
       .clk(clk),
       .rst_n(rst_n),
       .tvalid(m_axis_tvalid),
-      .tready(m_axis_tready),
+      .tready(consumer_ready),
       .tdata(m_axis_tdata),
       .tlast(m_axis_tlast),
       .tuser(m_axis_tuser)
@@ -307,6 +338,7 @@ module tb_pvf_top
 
     names = '{
         "drop",
+        "last_beat_at_claim_edge",
         "drop_under_stall",
         "event_empty",
         "event_full",
