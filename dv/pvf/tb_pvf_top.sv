@@ -50,6 +50,7 @@ module tb_pvf_top
   logic consumer_ready;
   logic claim_hold;
   bit claim_edge_mode;
+  bit apb_asserted = 0;
   bit apb_released = 0;
   int unsigned seed;
   int pclk_ps;
@@ -483,8 +484,9 @@ module tb_pvf_top
 
   // The random start state can hold a synchronized reset low from time 0, and
   // such a reset clears its flops only at their first clock edge, so the rule
-  // applies from the first release on.
-  always @(posedge presetn) apb_released = 1;
+  // applies from the release of the power-on reset on.
+  always @(negedge presetn) apb_asserted = 1;
+  always @(posedge presetn) if (apb_asserted) apb_released = 1;
 
   apb_quiet_in_reset :
   assert property (@(posedge pclk) !presetn && apb_released |-> !pready && !pslverr && prdata == '0)
