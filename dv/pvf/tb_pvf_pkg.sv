@@ -439,7 +439,7 @@ package tb_pvf_pkg;
           reset_word = "";
           items = $sscanf(line, "%s %s %d %s %d %d", token, which, rec.idle, reset_word, rec.phase,
                           rec.cycles);
-          // a record without a reset gives EOF instead of 3 in Verilator, so that form
+          // a record without a reset gives EOF instead of 3 in one simulator, so that form
           // is read again on its own
           if (items != 6 && reset_word == "")
             items = $sscanf(line, "%s %s %d", token, which, rec.idle);
