@@ -19,10 +19,19 @@ module lpw_pvf_hist
 
   localparam int unsigned Banks = 2;
   localparam int unsigned Groups = BINS / ScanBins;
+  localparam int unsigned LowWidth = PtWidth;
+  localparam int unsigned HighWidth = SumWidth - LowWidth;
+  localparam int unsigned CarryWidth = 2;
 
-  logic [Banks-1:0][BINS-1:0][SumWidth-1:0] sums;
+  logic [Banks-1:0][BINS-1:0][LowWidth-1:0] sum_low;
+  logic [Banks-1:0][BINS-1:0][HighWidth-1:0] sum_high;
+  logic [Banks-1:0][BINS-1:0][CarryWidth-1:0] carry;
   logic [BINS-1:0][WordsPerBeat-1:0] hit;
-  logic [BINS-1:0][SumWidth-1:0] sum_next;
+  logic [BINS-1:0][WordsPerBeat-1:0] update_hit;
+  logic [WordsPerBeat-1:0][PtWidth-1:0] update_weight;
+  logic update_bank;
+  logic [BINS-1:0][WordsPerBeat-1:0][PtWidth-1:0] addend;
+  logic [BINS-1:0][LowWidth+CarryWidth-1:0] low_next;
   logic [Banks-1:0] bank_clear;
   logic initial_clear;
 
@@ -40,26 +49,59 @@ module lpw_pvf_hist
     assign bank_clear[b] = initial_clear || (clear && clear_bank == 1'(b));
   end
 
-  // bin decode and add, both fills of one bin add both weights
+  // bin decode, registered so that the add that follows starts from flops
   always_comb begin
     for (int i = 0; i < BINS; i++) begin
-      sum_next[i] = sums[fill_bank][i];
       for (int w = 0; w < WordsPerBeat; w++) begin
         hit[i][w] = fill[w].valid && fill[w].bin == BinIndexWidth'(i);
-        if (hit[i][w]) begin
-          sum_next[i] = sum_next[i] + SumWidth'(fill[w].weight);
-        end
       end
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_hit <= '0;
+      update_weight <= '0;
+      update_bank <= 1'b0;
+    end else begin
+      update_hit <= hit;
+      for (int w = 0; w < WordsPerBeat; w++) begin
+        update_weight[w] <= fill[w].valid ? fill[w].weight : '0;
+      end
+      update_bank <= fill_bank;
+    end
+  end
+
+  // one three-input add a bin, so that two fills of one bin add both weights
+  always_comb begin
+    for (int i = 0; i < BINS; i++) begin
+      for (int w = 0; w < WordsPerBeat; w++) begin
+        addend[i][w] = update_hit[i][w] ? update_weight[w] : '0;
+      end
+      low_next[i] = (LowWidth + CarryWidth)'(sum_low[update_bank][i]) +
+          (LowWidth + CarryWidth)'(addend[i][0]) + (LowWidth + CarryWidth)'(addend[i][1]);
+    end
+  end
+
+  // The carry out of the low bits reaches the high bits one cycle later, which keeps the bin
+  // add to LowWidth bits at the clock rate. A read adds a carry still pending.
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     for (genvar i = 0; i < BINS; i++) begin : g_bin
       always_ff @(posedge clk) begin
         if (bank_clear[b]) begin
-          sums[b][i] <= '0;
-        end else if (fill_bank == 1'(b) && hit[i] != '0) begin
-          sums[b][i] <= sum_next[i];
+          sum_low[b][i]  <= '0;
+          sum_high[b][i] <= '0;
+          carry[b][i]    <= '0;
+        end else begin
+          if (update_bank == 1'(b) && update_hit[i] != '0) begin
+            sum_low[b][i] <= low_next[i][LowWidth-1:0];
+            carry[b][i]   <= low_next[i][LowWidth+:CarryWidth];
+          end else begin
+            carry[b][i] <= '0;
+          end
+          if (carry[b][i] != '0) begin
+            sum_high[b][i] <= sum_high[b][i] + HighWidth'(carry[b][i]);
+          end
         end
       end
     end
@@ -70,7 +112,12 @@ module lpw_pvf_hist
     scan_bins = '0;
     for (int g = 0; g < Groups; g++) begin
       if (scan_group == (BinIndexWidth - 3)'(g)) begin
-        scan_bins = sums[scan_bank][g*ScanBins+:ScanBins];
+        for (int k = 0; k < ScanBins; k++) begin
+          scan_bins[k] = {
+            sum_high[scan_bank][g*ScanBins+k] + HighWidth'(carry[scan_bank][g*ScanBins+k]),
+            sum_low[scan_bank][g*ScanBins+k]
+          };
+        end
       end
     end
   end
@@ -94,9 +141,9 @@ module lpw_pvf_hist
       for (int b = 0; b < Banks; b++) begin
         if (clear && clear_bank == 1'(b)) begin
           filled_total[b] <= '0;
-        end else if (fill_bank == 1'(b)) begin
-          filled_total[b] <= filled_total[b] + TotalWidth'(fill[0].valid ? fill[0].weight : '0) +
-              TotalWidth'(fill[1].valid ? fill[1].weight : '0);
+        end else if (update_bank == 1'(b)) begin
+          filled_total[b] <= filled_total[b] + TotalWidth'(update_weight[0]) +
+              TotalWidth'(update_weight[1]);
         end
       end
     end
@@ -106,7 +153,8 @@ module lpw_pvf_hist
     for (int b = 0; b < Banks; b++) begin
       bank_total[b] = '0;
       for (int i = 0; i < BINS; i++) begin
-        bank_total[b] = bank_total[b] + TotalWidth'(sums[b][i]);
+        bank_total[b] = bank_total[b] + TotalWidth'({sum_high[b][i], sum_low[b][i]}) +
+            (TotalWidth'(carry[b][i]) << LowWidth);
       end
     end
   end
@@ -121,7 +169,7 @@ module lpw_pvf_hist
     assert property (@(posedge clk) disable iff (!rst_n) fill[w].valid |-> int'(fill[w].bin) < BINS);
   end
   assert property (@(posedge clk) disable iff (!rst_n)
-      clear && (fill[0].valid || fill[1].valid) |-> clear_bank != fill_bank);
+      clear && update_hit != '0 |-> clear_bank != update_bank);
 `endif
 
 endmodule

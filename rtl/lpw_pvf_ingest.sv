@@ -291,22 +291,28 @@ module lpw_pvf_ingest
     end
   end
 
-  // store write and fill
+  // The fills leave a cycle ahead of the store write, because the histogram registers its
+  // bin decode before the add.
+  always_comb begin
+    for (int w = 0; w < WordsPerBeat; w++) begin
+      fill[w].valid  = fill_next[w];
+      fill[w].bin    = class_word[w].bin;
+      fill[w].weight = class_word[w].weight;
+    end
+  end
+
+  assign fill_bank = class_buffer;
+
+  // store write
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_buffer <= 1'b0;
       write <= '0;
-      fill <= '0;
       discard_count <= '0;
     end else begin
       write_buffer <= class_buffer;
       write <= take;
       discard_count <= class_discard;
-      for (int w = 0; w < WordsPerBeat; w++) begin
-        fill[w].valid <= fill_next[w];
-        fill[w].bin <= class_word[w].bin;
-        fill[w].weight <= class_word[w].weight;
-      end
     end
   end
 
@@ -316,8 +322,6 @@ module lpw_pvf_ingest
       write_word[w] <= class_word[w].word;
     end
   end
-
-  assign fill_bank = write_buffer;
 
   lpw_pvf_store #(
       .TRACKS(TRACKS)
@@ -442,7 +446,7 @@ module lpw_pvf_ingest
   // no fill outside the bins, and fills only for stored tracks
   for (genvar w = 0; w < WordsPerBeat; w++) begin : g_fill_check
     assert property (@(posedge clk) disable iff (!rst_n) fill[w].valid |-> int'(fill[w].bin) < BINS);
-    assert property (@(posedge clk) disable iff (!rst_n) fill[w].valid |-> write[w]);
+    assert property (@(posedge clk) disable iff (!rst_n) fill[w].valid |=> write[w]);
   end
 
   // a store slot is written once an event, in the buffer of no event that is being read
