@@ -22,14 +22,17 @@ module lpw_pvf_hist
   localparam int unsigned LowWidth = PtWidth;
   localparam int unsigned HighWidth = SumWidth - LowWidth;
   localparam int unsigned CarryWidth = 2;
+  localparam int unsigned RowBins = 16;
+  localparam int unsigned Rows = BINS / RowBins;
+  localparam int unsigned RowWidth = BinIndexWidth - $clog2(RowBins);
 
   logic [Banks-1:0][BINS-1:0][LowWidth-1:0] sum_low;
   logic [Banks-1:0][BINS-1:0][HighWidth-1:0] sum_high;
   logic [Banks-1:0][BINS-1:0][CarryWidth-1:0] carry;
   logic [BINS-1:0][WordsPerBeat-1:0] hit;
   logic [BINS-1:0][WordsPerBeat-1:0] update_hit;
-  logic [WordsPerBeat-1:0][PtWidth-1:0] update_weight;
-  logic update_bank;
+  logic [Rows-1:0][WordsPerBeat-1:0][PtWidth-1:0] update_weight;
+  logic [Rows-1:0] update_bank;
   logic [BINS-1:0][WordsPerBeat-1:0][PtWidth-1:0] addend;
   logic [BINS-1:0][LowWidth+CarryWidth-1:0] low_next;
   logic [Banks-1:0] bank_clear;
@@ -58,17 +61,25 @@ module lpw_pvf_hist
     end
   end
 
+  // The weights and the bank are registered once a row of 16 bins, and only for a row that a
+  // fill names, which keeps each copy distinct and its fan-out to one row.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       update_hit <= '0;
       update_weight <= '0;
-      update_bank <= 1'b0;
+      update_bank <= '0;
     end else begin
       update_hit <= hit;
-      for (int w = 0; w < WordsPerBeat; w++) begin
-        update_weight[w] <= fill[w].valid ? fill[w].weight : '0;
+      for (int r = 0; r < Rows; r++) begin
+        update_bank[r] <= 1'b0;
+        for (int w = 0; w < WordsPerBeat; w++) begin
+          update_weight[r][w] <= '0;
+          if (fill[w].valid && fill[w].bin[BinIndexWidth-1-:RowWidth] == RowWidth'(r)) begin
+            update_weight[r][w] <= fill[w].weight;
+            update_bank[r] <= fill_bank;
+          end
+        end
       end
-      update_bank <= fill_bank;
     end
   end
 
@@ -76,9 +87,9 @@ module lpw_pvf_hist
   always_comb begin
     for (int i = 0; i < BINS; i++) begin
       for (int w = 0; w < WordsPerBeat; w++) begin
-        addend[i][w] = update_hit[i][w] ? update_weight[w] : '0;
+        addend[i][w] = update_hit[i][w] ? update_weight[i/RowBins][w] : '0;
       end
-      low_next[i] = (LowWidth + CarryWidth)'(sum_low[update_bank][i]) +
+      low_next[i] = (LowWidth + CarryWidth)'(sum_low[update_bank[i/RowBins]][i]) +
           (LowWidth + CarryWidth)'(addend[i][0]) + (LowWidth + CarryWidth)'(addend[i][1]);
     end
   end
@@ -93,7 +104,7 @@ module lpw_pvf_hist
           sum_high[b][i] <= '0;
           carry[b][i]    <= '0;
         end else begin
-          if (update_bank == 1'(b) && update_hit[i] != '0) begin
+          if (update_bank[i/RowBins] == 1'(b) && update_hit[i] != '0) begin
             sum_low[b][i] <= low_next[i][LowWidth-1:0];
             carry[b][i]   <= low_next[i][LowWidth+:CarryWidth];
           end else begin
@@ -127,6 +138,8 @@ module lpw_pvf_hist
 
   logic [Banks-1:0][TotalWidth-1:0] bank_total;
   logic [Banks-1:0][TotalWidth-1:0] filled_total;
+  logic check_bank;
+  logic [TotalWidth-1:0] check_weight;
 
   initial begin
     assert (BINS >= 64 && BINS <= MaxBins && 2 ** $clog2(BINS) == BINS)
@@ -136,14 +149,18 @@ module lpw_pvf_hist
   // weights filled into each bank since its last clear
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      check_bank   <= 1'b0;
+      check_weight <= '0;
       filled_total <= '0;
     end else begin
+      check_bank <= fill_bank;
+      check_weight <= TotalWidth'(fill[0].valid ? fill[0].weight : '0) +
+          TotalWidth'(fill[1].valid ? fill[1].weight : '0);
       for (int b = 0; b < Banks; b++) begin
         if (clear && clear_bank == 1'(b)) begin
           filled_total[b] <= '0;
-        end else if (update_bank == 1'(b)) begin
-          filled_total[b] <= filled_total[b] + TotalWidth'(update_weight[0]) +
-              TotalWidth'(update_weight[1]);
+        end else if (check_bank == 1'(b)) begin
+          filled_total[b] <= filled_total[b] + check_weight;
         end
       end
     end
@@ -169,7 +186,7 @@ module lpw_pvf_hist
     assert property (@(posedge clk) disable iff (!rst_n) fill[w].valid |-> int'(fill[w].bin) < BINS);
   end
   assert property (@(posedge clk) disable iff (!rst_n)
-      clear && update_hit != '0 |-> clear_bank != update_bank);
+      clear && update_hit != '0 |-> clear_bank != check_bank);
 `endif
 
 endmodule
