@@ -33,7 +33,6 @@ module lpw_pvf_assoc
   // event state, taken at the start
   logic event_valid;
   logic signed [VertexZWidth-1:0] event_z0;
-  logic [TrackCountWidth-1:0] event_stored;
   logic [QualityWidth-1:0] quality_cut;
   logic [RegionWidth-1:0] region_last;
   logic [2:0][AbsEtaWidth-1:0] eta_bound;
@@ -43,7 +42,6 @@ module lpw_pvf_assoc
     if (!rst_n) begin
       event_valid <= 1'b0;
       event_z0 <= '0;
-      event_stored <= '0;
       quality_cut <= '0;
       region_last <= '0;
       eta_bound <= '0;
@@ -51,7 +49,6 @@ module lpw_pvf_assoc
     end else if (start) begin
       event_valid <= vertex.valid;
       event_z0 <= vertex.z0;
-      event_stored <= ctx.stored;
       quality_cut <= ctx.cfg.quality_cut;
       region_last <= ctx.cfg.region_last;
       eta_bound <= ctx.cfg.eta_bound;
@@ -61,7 +58,8 @@ module lpw_pvf_assoc
 
   // store read, one group a cycle from the start
   // The group and buffer come straight from flops, because they select among
-  // every word of the store. The ingest holds the buffer until after the reads.
+  // every word of the store. The ingest holds the buffer and the stored count
+  // until after the reads, so slot presence is taken from the context too.
   logic read_busy;
   logic read_valid;
   logic [GroupWidth-1:0] read_group;
@@ -127,7 +125,7 @@ module lpw_pvf_assoc
       logic [TrackCountWidth-1:0] slot;
 
       slot = TrackCountWidth'(GroupTracks * int'(fetch_group) + k);
-      slot_present[k] = slot < event_stored;
+      slot_present[k] = slot < ctx.stored;
 
       abs_eta[k] = fetch_tracks[k].eta[EtaWidth-1] ? AbsEtaWidth'(-fetch_tracks[k].eta) :
           AbsEtaWidth'(fetch_tracks[k].eta);
@@ -292,6 +290,7 @@ module lpw_pvf_assoc
   assert property (@(posedge clk) disable iff (!rst_n) start |-> ctx.stored <= TrackCountWidth'(TRACKS));
   assert property (@(posedge clk) disable iff (!rst_n) start |-> read_group == '0);
   assert property (@(posedge clk) disable iff (!rst_n) read_busy |-> $stable(ctx_buffer));
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid |-> $stable(ctx.stored));
   assert property (@(posedge clk) disable iff (!rst_n)
       assoc_valid |-> assoc_group == groups_out[GroupWidth-1:0]);
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -300,7 +299,7 @@ module lpw_pvf_assoc
   // slots fill from slot 0, and the count is that of the flagged present tracks
   assert property (@(posedge clk) disable iff (!rst_n)
       assoc_valid |-> (assoc_tracks[0].present || !assoc_tracks[GroupTracks-1].present));
-  assert property (@(posedge clk) disable iff (!rst_n) assoc_done |-> flagged <= event_stored);
+  assert property (@(posedge clk) disable iff (!rst_n) assoc_done |-> flagged <= ctx.stored);
 
   // flagged tracks lie within their dz cut of the vertex, and no other track is flagged
   for (genvar k = 0; k < GroupTracks; k++) begin : g_check
@@ -308,7 +307,7 @@ module lpw_pvf_assoc
         assoc_valid && assoc_tracks[k].present |-> assoc_tracks[k].word.pv == expected_pv[k]);
     assert property (@(posedge clk) disable iff (!rst_n)
         assoc_valid |-> assoc_tracks[k].present ==
-        (GroupTracks * int'(assoc_group) + k < int'(event_stored)));
+        (GroupTracks * int'(assoc_group) + k < int'(ctx.stored)));
   end
 `endif
 
