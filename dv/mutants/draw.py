@@ -31,8 +31,8 @@ UNITS = [
 
 # the primary-vertex finder's units, each with a unit test or a top-level test of dv/pvf
 PVF_UNITS = [
-    ("ingest", ["lpw_pvf_ingest*.sv", "lpw_pvf_store*.sv"], "dv/pvf/pvf_mixed"),
-    ("histogram", ["lpw_pvf_hist*.sv"], "dv/pvf/pvf_mixed"),
+    ("ingest", ["lpw_pvf_ingest*.sv", "lpw_pvf_store*.sv"], "dv/pvf/pvf_mixed_random"),
+    ("histogram", ["lpw_pvf_hist*.sv"], "dv/pvf/pvf_mixed_random"),
     ("peak", ["lpw_pvf_peak*.sv"], "pvf_peak_vertex"),
     ("vertex", ["lpw_pvf_vertex*.sv"], "pvf_peak_vertex"),
     ("associate", ["lpw_pvf_assoc*.sv"], "dv/pvf/pvf_dz_edge"),

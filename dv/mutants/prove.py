@@ -65,7 +65,7 @@ def job_text(folder, top, files, claim, typed=()):
 def prove(row, claim, build, jobs=1, timeout=1800):
     """Return (proved, detail) for one mutant and its claim of equivalence."""
     folder = build / "prove" / row["id"]
-    files = run.rtl_files(run.ROOT, Path(row["test"]).name)
+    files = run.rtl_files(run.ROOT, row["test"])
 
     # a proof whose inputs have not changed since it passed is not repeated
     digest = hashlib.sha256("\t".join([row[name] for name in run.COLUMNS] + list(claim.values())).encode())

@@ -115,7 +115,7 @@ def plant(copy, row):
 def rtl_files(copy, test):
     """The design files of a test's file list, for the elaboration check."""
     files = []
-    source = copy / "rtl" / "lpw_pvf.f" if top_level(test) else copy / "dv" / "unit" / test / "tb.f"
+    source = copy / "rtl" / "lpw_pvf.f" if top_level(test) else copy / "dv" / "unit" / Path(test).name / "tb.f"
     for entry in source.read_text().split():
         if entry.startswith("rtl/") and entry.endswith((".sv", ".v")):
             files.append(entry)
