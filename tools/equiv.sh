@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # usage: tools/equiv.sh NETLIST STAGES OUTDIR
-# environment: TOP, LANES, FILELIST, LIBS (cells first, macros last), CLOCKS, EQUIV_BUDGET_S,
-# EQUIV_RSS_GB, EQUIV_THREADS
+# environment: TOP, PARAMETERS (NAME=VALUE words), FILELIST, LIBS (cells first, macros last),
+# CLOCKS, EQUIV_BUDGET_S, EQUIV_RSS_GB, EQUIV_THREADS
 set -u
 
 netlist=$1
@@ -29,13 +29,18 @@ out=$(realpath "$out")
 cp "$netlist" "$out/in/netlist.v"
 cp -r "$stages" "$out/in/stages"
 
+parameter_options=()
+for parameter in ${PARAMETERS:-}; do
+  parameter_options+=(-G "$parameter")
+done
+
 lib_options=()
 for lib in $LIBS; do
   lib_options+=(--lib "$lib")
 done
 
 # reference, one flat module of the RTL with the macros of the libraries as boxes
-if ! gatesyn ref --top "$TOP" -G "LANES=$LANES" "${lib_options[@]}" \
+if ! gatesyn ref --top "$TOP" "${parameter_options[@]}" "${lib_options[@]}" \
   --findings "$out/in/ref.findings" -o "$out/in/ref.v" -f "$FILELIST" >"$out/ref.log" 2>&1; then
   fail "no reference, log $out/ref.log"
 fi

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # usage: tools/netlist_sim.sh TOP NETLIST OUTDIR [poppy arguments..]
-# environment: CELL_MODELS, SOURCES (packages and macro models), SIM_TIMEOUT
+# environment: NETLIST_TOP, CELL_MODELS, SOURCES (packages and macro models), SIM_TIMEOUT
 set -u
 
 top=$1
@@ -8,6 +8,7 @@ netlist=$2
 out=$3
 shift 3
 limit=${SIM_TIMEOUT:-1800}
+design=${NETLIST_TOP:-lpw_top}
 
 command -v poppy >/dev/null || {
   echo "$top: fail, poppy not found on PATH"
@@ -23,8 +24,8 @@ done
 rm -rf "$out"
 mkdir -p "$out"
 
-grep -q '^module lpw_top\b' "$netlist" || {
-  echo "$top: fail, no module lpw_top in $netlist"
+grep -q "^module $design\b" "$netlist" || {
+  echo "$top: fail, no module $design in $netlist"
   exit 1
 }
 

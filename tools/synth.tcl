@@ -1,4 +1,4 @@
-# gatesyn synthesis of lpw_top; settings come from the environment (tools/tools.mk)
+# gatesyn synthesis of one top; settings come from the environment (tools/tools.mk)
 
 proc env_or {name default} {
   if {[info exists ::env($name)] && $::env($name) ne ""} {
@@ -32,7 +32,7 @@ proc read_file_list {path} {
 
 set top [env_or SYN_TOP lpw_top]
 set out_dir [env_or SYN_OUT build/synth]
-set lanes [env_or SYN_LANES ""]
+set parameters [env_or SYN_PARAMETERS ""]
 set include_dirs {}
 set sources [read_file_list $::env(SYN_FILELIST)]
 file mkdir $out_dir
@@ -60,8 +60,8 @@ if {$resets ne ""} {
 }
 
 set rtl_options [list -top $top]
-if {$lanes ne ""} {
-  lappend rtl_options -parameter LANES=$lanes
+foreach parameter $parameters {
+  lappend rtl_options -parameter $parameter
 }
 foreach dir $include_dirs {
   lappend rtl_options -include $dir
@@ -131,7 +131,10 @@ foreach unit [lsort [dict keys $unit_worst]] {
 
 set summary [open $out_dir/summary.txt w]
 puts $summary "top $top"
-puts $summary "lanes $lanes"
+foreach parameter $parameters {
+  lassign [split $parameter =] name value
+  puts $summary "[string tolower $name] $value"
+}
 puts $summary "period_ps [env_or SYN_PERIOD_PS unknown]"
 set wns [worst_slack -max]
 if {$wns >= 1e29} {

@@ -45,48 +45,64 @@ ELAB_PVF = gatesyn lint --top lpw_pvf_top --rules chip --no-latches --portable -
 
 RTL_LIST ?= rtl/lpw.f
 
-# synthesis of $(1) lanes into folder $(2), reports and summary.txt there,
-# and the inner stages for the equivalence check into folder $(3) if given
-define SYNTHESIS
+# synthesis of top $(1) with the parameters $(2) (NAME=VALUE words) from file list $(3) into
+# folder $(4), reports and summary.txt there, and the inner stages for the equivalence check
+# into folder $(5) if given
+define SYNTHESIS_OF
 	@test -n "$(FLOW_HOME)" -a -d "$(ASAP7_DIR)" || { echo "FLOW_HOME must name OpenROAD-flow-scripts' flow folder"; exit 1; }
 	@for lib in $(MACRO_LIBS); do test -f $$lib || { echo "no Liberty file $$lib for macro model"; exit 1; }; done
-	@rm -rf $(2)
-	@mkdir -p $(2)
-	set -o pipefail; SYN_TOP=lpw_top SYN_LANES=$(1) SYN_FILELIST=$(RTL_LIST) SYN_SDC="syn/constraints.sdc" \
-	  SYN_OUT=$(2) SYN_STAGES=$(3) SYN_LIBS="$(ASAP7_SLOW_LIBS) $(MACRO_LIBS)" SYN_DONT_USE="$(ASAP7_DONT_USE)" \
+	@rm -rf $(4)
+	@mkdir -p $(4)
+	set -o pipefail; SYN_TOP=$(1) SYN_PARAMETERS="$(2)" SYN_FILELIST=$(3) SYN_SDC="syn/constraints.sdc" \
+	  SYN_OUT=$(4) SYN_STAGES=$(5) SYN_LIBS="$(ASAP7_SLOW_LIBS) $(MACRO_LIBS)" SYN_DONT_USE="$(ASAP7_DONT_USE)" \
 	  SYN_RESETS="rst_n presetn" SYN_THREADS=$(JOBS) SYN_PERIOD_PS=1739 SYN_EFFORT=$(SYN_EFFORT) SYN_AIM=$(SYN_AIM) \
-	  gatesyn tools/synth.tcl 2>&1 | tee $(2)/synth.log
-	@if grep -q 'SDC-002' $(2)/synth.log; then echo "constraint not applied:"; grep 'SDC-002' $(2)/synth.log; exit 1; fi
+	  gatesyn tools/synth.tcl 2>&1 | tee $(4)/synth.log
+	@if grep -q 'SDC-002' $(4)/synth.log; then echo "constraint not applied:"; grep 'SDC-002' $(4)/synth.log; exit 1; fi
 	@awk '/^cells [0-9]+$$/ { print "cells " $$2 } /^registers [0-9]+$$/ { print "registers " $$2 } \
-	  /^area [0-9.]+$$/ { print "area_um2 " $$2 }' $(2)/synth.log >> $(2)/summary.txt
-	@grep -q '^cells ' $(2)/summary.txt || { echo "no cell count in $(2)/synth.log"; exit 1; }
-	@awk '/^== paths$$/ { on = 1; next } /^== end$$/ { on = 0 } on' $(2)/synth.log > $(2)/paths.rpt
-	@awk '/^== cells$$/ { on = 1; next } /^== end$$/ { on = 0 } on' $(2)/synth.log > $(2)/cells.rpt
+	  /^area [0-9.]+$$/ { print "area_um2 " $$2 }' $(4)/synth.log >> $(4)/summary.txt
+	@grep -q '^cells ' $(4)/summary.txt || { echo "no cell count in $(4)/synth.log"; exit 1; }
+	@awk '/^== paths$$/ { on = 1; next } /^== end$$/ { on = 0 } on' $(4)/synth.log > $(4)/paths.rpt
+	@awk '/^== cells$$/ { on = 1; next } /^== end$$/ { on = 0 } on' $(4)/synth.log > $(4)/cells.rpt
 endef
+
+# the released block at $(1) lanes into folder $(2), stages into folder $(3) if given
+SYNTHESIS = $(call SYNTHESIS_OF,lpw_top,LANES=$(1),$(RTL_LIST),$(2),$(3))
 SYN_EFFORT ?= medium
 # gatesyn builds each stage to just meet its own layout estimate, which leaves
 # report_checks short on long adders; aiming at 90% of the period keeps a margin
 SYN_AIM ?= 0.9
 
-# layout through OpenROAD-flow-scripts with the router as its OpenROAD
+# layout through OpenROAD-flow-scripts with the router as its OpenROAD, of design $(2)
+# in folder $(1) from flow config $(3)
+PNR_RESULTS_OF = $(abspath $(1))/results/asap7/$(2)/base
+PNR_FLOW_OF = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(3)) \
+  WORK_HOME=$(abspath $(1)) OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(JOBS) \
+  SYNTH_NETLIST_FILES=$(call PNR_RESULTS_OF,$(1),$(2))/1_2_yosys.v \
+  -o $(call PNR_RESULTS_OF,$(1),$(2))/1_2_yosys.v -o $(call PNR_RESULTS_OF,$(1),$(2))/1_2_yosys.sdc
+
+# the released block
 PNR_WORK = $(abspath $(BUILD)/pnr)
-PNR_RESULTS = $(PNR_WORK)/results/asap7/lpw_top/base
-PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-  WORK_HOME=$(PNR_WORK) OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(JOBS) \
-  SYNTH_NETLIST_FILES=$(PNR_RESULTS)/1_2_yosys.v \
-  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
+PNR_RESULTS = $(call PNR_RESULTS_OF,$(PNR_WORK),lpw_top)
+PNR_FLOW = $(call PNR_FLOW_OF,$(PNR_WORK),lpw_top,syn/config.mk)
 
-# equivalence of the routed netlist $(1) with the RTL at $(PNR_LANES) lanes,
-# guided by the synthesis stages $(2), in folder $(3)
+# equivalence of the routed netlist $(4) with top $(1) of file list $(3) at the parameters $(2),
+# guided by the synthesis stages $(5), in folder $(6)
 EQUIV_BUDGET_S ?= 3600
-EQUIV = TOP=lpw_top LANES=$(PNR_LANES) FILELIST=$(RTL_LIST) LIBS="$(ASAP7_SLOW_LIBS) $(MACRO_LIBS)" \
-  CLOCKS="clk pclk" EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) EQUIV_THREADS=$(JOBS) tools/equiv.sh $(1) $(2) $(3)
+EQUIV_OF = TOP=$(1) PARAMETERS="$(2)" FILELIST=$(3) LIBS="$(ASAP7_SLOW_LIBS) $(MACRO_LIBS)" \
+  CLOCKS="clk pclk" EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) EQUIV_THREADS=$(JOBS) tools/equiv.sh $(4) $(5) $(6)
 
-# gate-level simulation from unknown values with the platform's cell models,
-# $(1) the testbench top, $(2) the netlist, $(3) the folder, $(4) file lists, defines and plusargs
+# the released block at $(PNR_LANES) lanes, netlist $(1), stages $(2), folder $(3)
+EQUIV = $(call EQUIV_OF,lpw_top,LANES=$(PNR_LANES),$(RTL_LIST),$(1),$(2),$(3))
+
+# gate-level simulation from unknown values with the platform's cell models, of netlist $(3)
+# with top $(1) beside the packages and models $(2), testbench top $(4), folder $(5),
+# and $(6) file lists, defines and plusargs
 ASAP7_CELL_MODELS = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*_RVT_*.v)) $(ASAP7_DIR)/verilog/stdcell/empty.v
-NETLIST_SIM = CELL_MODELS="$(ASAP7_CELL_MODELS)" SOURCES="$(RTL_PACKAGES) $(MACRO_MODELS)" \
-  tools/netlist_sim.sh $(1) $(2) $(3) --seed $(NETLIST_SEED) $(4)
+NETLIST_SIM_OF = NETLIST_TOP=$(1) CELL_MODELS="$(ASAP7_CELL_MODELS)" SOURCES="$(2)" \
+  tools/netlist_sim.sh $(4) $(3) $(5) --seed $(NETLIST_SEED) $(6)
+
+# the released block, $(1) the testbench top, $(2) the netlist, $(3) the folder, $(4) the rest
+NETLIST_SIM = $(call NETLIST_SIM_OF,lpw_top,$(RTL_PACKAGES) $(MACRO_MODELS),$(2),$(1),$(3),$(4))
 
 # programs that CI needs on PATH
 CI_TOOLS = verilator verilator_coverage slang gatesyn poppy yosys eqy sby verible-verilog-format
