@@ -1,8 +1,17 @@
 `timescale 1ns / 1ps
 
+// the primary-vertex finder has the same ports, with widths from its own package
+`ifdef TB_GLS_PVF
+`define TB_GLS_DUT lpw_pvf_top
+`define TB_GLS_PKG lpw_pvf_pkg
+`else
+`define TB_GLS_DUT lpw_top
+`define TB_GLS_PKG lpw_pkg
+`endif
+
 module tb_gls_reset;
 
-  import lpw_pkg::*;
+  import `TB_GLS_PKG::*;
 
   localparam realtime ClkHalf = 0.8695;
   localparam realtime PclkHalf = 1.15;
@@ -51,7 +60,7 @@ module tb_gls_reset;
     forever #(PclkHalf) pclk = ~pclk;
   end
 
-  lpw_top dut (
+  `TB_GLS_DUT dut (
       .clk(clk),
       .rst_n(rst_n),
       .pclk(pclk),

@@ -88,6 +88,34 @@ module tb_pvf_top
     end
   end
 
+  // a netlist has no parameters
+`ifdef TB_NETLIST
+  lpw_pvf_top dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pclk(pclk),
+      .presetn(presetn),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata(s_axis_tdata),
+      .s_axis_tlast(s_axis_tlast),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tlast(m_axis_tlast),
+      .m_axis_tuser(m_axis_tuser),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
+  );
+`else
   lpw_pvf_top #(
       .TRACKS(TRACKS),
       .BINS  (BINS)
@@ -116,6 +144,7 @@ module tb_pvf_top
       .pready(pready),
       .pslverr(pslverr)
   );
+`endif
 
   // With +claim_edge the consumer keeps both buffer slots claimed and lets the
   // older event's last beat be taken exactly at the next claim, or one cycle
