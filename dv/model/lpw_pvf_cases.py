@@ -868,6 +868,7 @@ CASES = [
     ("resets", 24, case_resets, {}),
     ("snapshot", 25, case_snapshot, {}),
     ("reduced", 26, case_reduced, {"tracks": 32, "bins": 64}),
+    ("reduced_16x64", 27, case_reduced, {"tracks": 16, "bins": 64}),
 ]
 
 
