@@ -215,5 +215,62 @@ netlist-test: $(PNR_NETLIST)
 netlist-reset: $(PNR_NETLIST)
 	@$(call NETLIST_SIM,tb_gls_reset,$(PNR_NETLIST),$(BUILD)/netlist/reset,dv/gls/tb_gls_reset.sv)
 
+# the primary-vertex finder's synthesis at full size, and its release checks on the layout build
+# of PVF_PNR_TRACKS tracks and PVF_PNR_BINS bins, the smallest that its parameters allow
+.PHONY: pvf-synth pvf-pnr pvf-equiv pvf-netlist-test pvf-netlist-reset
+
+PVF_LIST = rtl/lpw_pvf.f
+PVF_PNR_TRACKS ?= 16
+PVF_PNR_BINS ?= 64
+PVF_PNR_PARAMETERS = TRACKS=$(PVF_PNR_TRACKS) BINS=$(PVF_PNR_BINS)
+PVF_PNR_WORK = $(abspath $(BUILD)/pvf-pnr)
+PVF_PNR_SYNTH = $(BUILD)/pvf-pnr/synth
+PVF_PNR_NETLIST = $(PVF_PNR_SYNTH)/lpw_pvf_top.v
+PVF_PNR_RESULTS = $(call PNR_RESULTS_OF,$(PVF_PNR_WORK),lpw_pvf_top)
+PVF_PNR_FLOW = $(call PNR_FLOW_OF,$(PVF_PNR_WORK),lpw_pvf_top,syn/pvf_config.mk)
+PVF_PNR_DONE = $(PVF_PNR_WORK)/layout.done
+PVF_PNR_SOURCES = $(PVF_LIST) $(PVF_PACKAGES) $(PVF_MODULES) syn/constraints.sdc tools/synth.tcl
+PVF_NETLIST_CASE ?= dv/tests/cases/pvf_reduced_$(PVF_PNR_TRACKS)x$(PVF_PNR_BINS)
+
+pvf-synth:
+	$(call SYNTHESIS_OF,lpw_pvf_top,TRACKS=128 BINS=256,$(PVF_LIST),$(BUILD)/pvf-synth)
+	@cat $(BUILD)/pvf-synth/summary.txt
+	@grep -qE '^worst_setup_slack_ps -?[0-9]' $(BUILD)/pvf-synth/summary.txt || { echo "no timed path"; exit 1; }
+	@grep -qE '^worst_setup_slack_ps [0-9]' $(BUILD)/pvf-synth/summary.txt || { echo "negative slack"; exit 1; }
+
+$(PVF_PNR_NETLIST): $(PVF_PNR_SOURCES)
+	$(call SYNTHESIS_OF,lpw_pvf_top,$(PVF_PNR_PARAMETERS),$(PVF_LIST),$(PVF_PNR_SYNTH),$(PVF_PNR_SYNTH)/stages)
+
+$(PVF_PNR_DONE): $(PVF_PNR_NETLIST) syn/pvf_config.mk
+	rm -rf $@ $(PVF_PNR_WORK)/results $(PVF_PNR_WORK)/logs $(PVF_PNR_WORK)/reports $(PVF_PNR_WORK)/objects
+	@mkdir -p $(PVF_PNR_RESULTS)
+	cp $(PVF_PNR_NETLIST) $(PVF_PNR_RESULTS)/1_2_yosys.v
+	cp syn/constraints.sdc $(PVF_PNR_RESULTS)/1_2_yosys.sdc
+	$(PVF_PNR_FLOW) finish
+	@touch $@
+
+pvf-pnr: $(PVF_PNR_DONE)
+	$(PVF_PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_report.tcl) RUN_LOG_NAME_STEM=pvf_report \
+	  > $(BUILD)/pvf-pnr/report.log 2>&1
+	@grep -E '^(route|drc|setup|hold|unrouted)' $(BUILD)/pvf-pnr/report.log | tee $(BUILD)/pvf-pnr/summary.txt
+	@grep -q '^drc_violations 0$$' $(BUILD)/pvf-pnr/summary.txt && \
+	  grep -q '^unrouted_nets 0$$' $(BUILD)/pvf-pnr/summary.txt && \
+	  test $$(grep -cE '^(setup|hold)_slack_ps_[A-Z]+ [0-9.]+$$' $(BUILD)/pvf-pnr/summary.txt) -eq 4
+
+PVF_ROUTED_NETLIST = $(PVF_PNR_RESULTS)/6_final.v
+PVF_NETLIST_TEST = -f dv/pvf/tb.f +define+TB_NETLIST \
+  +define+TB_TRACKS=$(PVF_PNR_TRACKS) +define+TB_BINS=$(PVF_PNR_BINS) \
+  +case=$(PVF_NETLIST_CASE) +seed=$(NETLIST_SEED) +ready=random:80
+PVF_NETLIST_RESET = +define+TB_GLS_PVF dv/gls/tb_gls_reset.sv
+
+pvf-equiv: $(PVF_PNR_DONE)
+	@$(call EQUIV_OF,lpw_pvf_top,$(PVF_PNR_PARAMETERS),$(PVF_LIST),$(PVF_ROUTED_NETLIST),$(PVF_PNR_SYNTH)/stages,$(BUILD)/pvf-equiv)
+
+pvf-netlist-test: $(PVF_PNR_NETLIST)
+	@$(call NETLIST_SIM_OF,lpw_pvf_top,$(PVF_PACKAGES),$(PVF_PNR_NETLIST),tb_pvf_top,$(BUILD)/pvf-netlist-test,$(PVF_NETLIST_TEST))
+
+pvf-netlist-reset: $(PVF_PNR_NETLIST)
+	@$(call NETLIST_SIM_OF,lpw_pvf_top,$(PVF_PACKAGES),$(PVF_PNR_NETLIST),tb_gls_reset,$(BUILD)/pvf-netlist-reset,$(PVF_NETLIST_RESET))
+
 clean:
 	rm -rf $(BUILD)
