@@ -152,7 +152,7 @@ header:
 
 MUTANT_TESTS ?= alpha control egress ingest stats weight
 # units of the primary-vertex finder whose rows run, added as each unit's own tests first pass
-PVF_MUTANT_UNITS ?=
+PVF_MUTANT_UNITS ?= ingest histogram peak vertex associate egress control
 
 mutants:
 	@status=0; \

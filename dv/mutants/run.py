@@ -268,7 +268,7 @@ def prune(table, removed_path, outcomes):
             kept.append(line)
     table.write_text("\n".join(kept) + "\n")
     if not removed_path.exists():
-        heading = "# rows taken out of mutants.tsv because they did not build or their line is gone"
+        heading = f"# rows taken out of {table.name} because they did not build or their line is gone"
         removed_path.write_text(heading + "\n" + "\t".join(COLUMNS + ["reason"]) + "\n")
     with removed_path.open("a") as notes:
         notes.write("".join(entry + "\n" for entry in removed))
