@@ -80,7 +80,9 @@ step's fixed start.
    * - vertex beat completed with the flagged count
      - 1
      - by 162
-   * - retire edge: counters and vertex registers
+   * - retire edge: counters and vertex registers (the counters register
+       the record's increments and add them, with any clear or snapshot of
+       that edge, one edge later)
      -
      - end of 166
    * - read start, output register
@@ -108,13 +110,21 @@ Units
      - Pacing, forced close and discard as in Lithophone-PUPPI. Drops null
        words, stores up to ``TRACKS`` tracks an event in slot order in one of
        two buffers of flops, and for each stored track computes the cuts, the
-       bin and the weight and sends a fill. Two words a beat pass through
-       three stages (input register, classify, store write and fill).
+       bin and the weight with the configuration taken at the event's first
+       beat. Two words a beat pass through three stages: the input register,
+       the classify stage (cuts, bin and weight registered), and the store
+       write. The slot assignment and the two fills leave the classify stage
+       without a register, so that the histogram can register them itself.
    * - histogram (``lpw_pvf_hist``)
-     - Two banks of ``BINS`` 23-bit sums in flops. Each bin adds both fills of
-       a cycle that name it, so two fills of one bin in one cycle add both
-       weights. The scanned bank is read eight bins a cycle and cleared in
-       one cycle on request.
+     - Two banks of ``BINS`` 23-bit sums in flops. The histogram registers the
+       bin decode of both fills, with a copy of the weights and bank for each
+       row of 16 bins, and adds in the next cycle, so a fill of a beat
+       accepted at 85 is in its bin at the edge that ends 88. Each bin adds
+       both fills that name it in one three-input add, so two fills of one bin
+       in one cycle add both weights. The add is 16 bits wide, and its carry
+       reaches the upper 7 bits a cycle later, so a read adds any carry still
+       pending. The scanned bank is read eight bins a cycle and cleared in one
+       cycle on request. Both banks are cleared while the core is in reset.
    * - peak (``lpw_pvf_peak``)
      - Reads eight bins a cycle and keeps the running prefix sums of the
        eight bins before them, so each step forms the sums of the eight
