@@ -1,6 +1,8 @@
 module lpw_apb_formal
   import lpw_control_pkg::*;
 #(
+    parameter type req_t = reg_req_t,
+    parameter type rsp_t = reg_rsp_t,
     parameter int unsigned WAIT_BOUND = 16,
     parameter int unsigned RECOVERY_CYCLES = 16
 ) (
@@ -43,8 +45,8 @@ module lpw_apb_formal
   // bridge
   logic rst_n;
   logic reg_valid;
-  reg_req_t reg_req;
-  reg_rsp_t reg_rsp;
+  req_t reg_req;
+  rsp_t reg_rsp;
 
   lpw_formal_step u_started (
       .d(1'b1),
@@ -117,8 +119,8 @@ module lpw_apb_formal
       .ADDR_WIDTH(AddrWidth),
       .DATA_WIDTH(DataWidth),
       .STRB_WIDTH(StrbWidth),
-      .req_t(reg_req_t),
-      .rsp_t(reg_rsp_t)
+      .req_t(req_t),
+      .rsp_t(rsp_t)
   ) u_bridge (
       .clk(clk),
       .rst_n(rst_n),
@@ -140,6 +142,11 @@ module lpw_apb_formal
   );
 
   lpw_apb_props #(
+      .ADDR_WIDTH(AddrWidth),
+      .DATA_WIDTH(DataWidth),
+      .STRB_WIDTH(StrbWidth),
+      .req_t(req_t),
+      .rsp_t(rsp_t),
       .WAIT_BOUND(WAIT_BOUND),
       .RECOVERY_CYCLES(RECOVERY_CYCLES)
   ) u_props (

@@ -1,6 +1,9 @@
-module lpw_apb_props
-  import lpw_control_pkg::*;
-#(
+module lpw_apb_props #(
+    parameter int unsigned ADDR_WIDTH = 12,
+    parameter int unsigned DATA_WIDTH = 32,
+    parameter int unsigned STRB_WIDTH = DATA_WIDTH / 8,
+    parameter type req_t = logic,
+    parameter type rsp_t = logic,
     parameter int unsigned WAIT_BOUND = 16,
     parameter int unsigned RECOVERY_CYCLES = 16
 ) (
@@ -9,15 +12,15 @@ module lpw_apb_props
     input logic presetn_async,
     input logic rst_n_async,
 
-    input logic                 psel,
-    input logic                 penable,
-    input logic                 pwrite,
-    input logic [AddrWidth-1:0] paddr,
-    input logic [DataWidth-1:0] pwdata,
-    input logic [StrbWidth-1:0] pstrb,
-    input logic [DataWidth-1:0] prdata,
-    input logic                 pready,
-    input logic                 pslverr,
+    input logic                  psel,
+    input logic                  penable,
+    input logic                  pwrite,
+    input logic [ADDR_WIDTH-1:0] paddr,
+    input logic [DATA_WIDTH-1:0] pwdata,
+    input logic [STRB_WIDTH-1:0] pstrb,
+    input logic [DATA_WIDTH-1:0] prdata,
+    input logic                  pready,
+    input logic                  pslverr,
 
     input logic issue,
     input logic port_idle,
@@ -25,22 +28,22 @@ module lpw_apb_props
     input logic req_phase,
     input logic ack_seen,
 
-    input logic     reg_valid,
-    input reg_req_t reg_req,
-    input reg_rsp_t reg_rsp
+    input logic reg_valid,
+    input req_t reg_req,
+    input rsp_t reg_rsp
 );
 
   localparam int unsigned CountWidth = 6;
 
   // issued request, kept across every reset so that a late perform is still matched
-  reg_req_t issued = '0;
+  req_t issued = '0;
   logic issued_mark = 1'b0;
   logic answered = 1'b0;
   logic access_issued = 1'b0;
 
   // a perform flips the mark, and an issue copies it, so the two differ once performed
   logic perform_mark = 1'b0;
-  logic [DataWidth-1:0] perform_rdata = '0;
+  logic [DATA_WIDTH-1:0] perform_rdata = '0;
   logic perform_error = 1'b0;
   logic performed;
   logic settled;
