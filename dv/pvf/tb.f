@@ -5,3 +5,4 @@ dv/pvf/tb_pvf_upstream.sv
 dv/pvf/tb_pvf_apb_host.sv
 dv/pvf/tb_pvf_scoreboard.sv
 dv/pvf/tb_pvf_top.sv
+-f formal/pvf_checks.f
