@@ -18,7 +18,12 @@ module lpw_pvf_egress_formal
     input logic [    GroupTracks-1:0] word_data,
     input logic [TrackCountWidth-1:0] flagged,
 
-    input logic m_axis_tready
+    input logic m_axis_tready,
+
+    // only the tracker reads the choice
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [7:0] track_choice
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned Groups = TRACKS / GroupTracks;
@@ -29,11 +34,6 @@ module lpw_pvf_egress_formal
   localparam logic [SumWidth-1:0] SumEnds = {1'b1, (SumWidth - 2)'(0), 1'b1};
   // the age stops once a claim is allowed again
   localparam logic [AgeWidth-1:0] AgeMax = AgeWidth'(MIN_GAP);
-
-  // tracked slot and event parity, chosen by the solver and never changed
-  logic [7:0] track_choice;
-  logic [TrackIndexWidth-1:0] track_slot;
-  logic track_parity;
 
   pvf_ctx_t claim_ctx;
   vertex_t claim_vertex;
@@ -62,10 +62,6 @@ module lpw_pvf_egress_formal
 
   always_ff @(posedge clk) started <= 1'b1;
 
-  lpw_formal_anyconst u_track_choice (.q(track_choice));
-
-  assign track_slot = TrackIndexWidth'(track_choice[6:0]);
-  assign track_parity = track_choice[7];
   assign rst_n = started && !reset_request;
 
   // abstract associate, groups on the associate's schedule and present below the stored count
@@ -123,7 +119,6 @@ module lpw_pvf_egress_formal
   end
 
   always @* begin
-    assume (track_choice[6:0] < 7'(TRACKS));
     if (rst_n && claim) begin
       assume (claim_age >= AgeWidth'(MIN_GAP));
       assume (ctx.stored <= TrackCountWidth'(TRACKS));
@@ -174,6 +169,22 @@ module lpw_pvf_egress_formal
   );
 
   if (TRACK) begin : g_track
+    // Tracked slot and event parity, chosen by the solver and never changed. A held
+    // input rather than a free constant, so that a failing run writes its trace.
+    logic [7:0] track_last;
+    logic [TrackIndexWidth-1:0] track_slot;
+    logic track_parity;
+
+    always_ff @(posedge clk) track_last <= track_choice;
+
+    assign track_slot   = TrackIndexWidth'(track_choice[6:0]);
+    assign track_parity = track_choice[7];
+
+    always @* begin
+      assume (track_choice[6:0] < 7'(TRACKS));
+      if (started) assume (track_choice == track_last);
+    end
+
     lpw_pvf_egress_track #(
         .TRACKS(TRACKS)
     ) u_track (
