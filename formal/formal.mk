@@ -1,5 +1,6 @@
 # proofs, each an sby file in formal/ with its task after a colon
-FORMAL_PROOFS ?= egress:control8 egress:control16 egress:track8 egress:track16 apb ingest
+FORMAL_PROOFS ?= egress:control8 egress:control16 egress:track8 egress:track16 apb ingest \
+  pvf_egress:order pvf_egress:progress pvf_egress:track pvf_assoc pvf_apb
 FORMAL_TIMEOUT ?= 1800
 FORMAL_BUILD = $(BUILD)/formal
 
