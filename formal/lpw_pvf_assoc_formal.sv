@@ -33,6 +33,7 @@ module lpw_pvf_assoc_formal
   logic rst_n;
   logic [AgeWidth-1:0] start_age;
   logic last_buffer;
+  logic [TrackCountWidth-1:0] last_stored;
 
   always_ff @(posedge clk) started <= 1'b1;
 
@@ -49,8 +50,10 @@ module lpw_pvf_assoc_formal
   end
 
   always_ff @(posedge clk) last_buffer <= ctx_buffer;
+  always_ff @(posedge clk) last_stored <= ctx.stored;
 
-  // starts as the top times them, and the ingest holds the buffer while it is read
+  // starts as the top times them, and the ingest holds the buffer while it is read and the
+  // stored count until the event's flagged count is out
   always @* begin
     if (rst_n && start) begin
       assume (start_age >= AgeWidth'(MIN_GAP));
@@ -58,6 +61,9 @@ module lpw_pvf_assoc_formal
     end
     if (rst_n && !start && start_age < AgeWidth'(TRACKS / GroupTracks)) begin
       assume (ctx_buffer == last_buffer);
+    end
+    if (rst_n && !start && start_age < AgeWidth'(TRACKS / GroupTracks + 4)) begin
+      assume (ctx.stored == last_stored);
     end
   end
 
