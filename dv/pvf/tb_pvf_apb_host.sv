@@ -176,7 +176,12 @@ module tb_pvf_apb_host
             ));
     if (read_err && expect_err && !refused_by_reset)
       cover_refusal(write, stim[i].addr, stim[i].data);
-    if (!read_err && write && stim[i].addr == AddrControl && stim[i].data[0]) cover_hit("apply");
+    if (!read_err && write && stim[i].addr == AddrControl && stim[i].data[0]) begin
+      cover_hit("apply");
+      last_apply_edge = window_last;
+      if (last_tlast_edge >= last_event_edge && window_first - last_tlast_edge <= SlotCycles)
+        cover_hit("apply_after_last_beat");
+    end
     if (!read_err && write && stim[i].addr == AddrControl && stim[i].data[2]) begin
       snapshot_known = 0;
       snapshots_done++;

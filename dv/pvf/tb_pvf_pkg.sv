@@ -193,6 +193,8 @@ package tb_pvf_pkg;
   longint clk_period_ps;
   realtime apb_setup_time;
   longint last_event_edge;
+  longint last_tlast_edge;
+  longint last_apply_edge;
   increment_t increments[$];
   counter_vec_t baselines[$];
   counter_vec_t snapshot_last;
@@ -255,19 +257,25 @@ package tb_pvf_pkg;
   endfunction
 
   // association rule of the arithmetic specification
-  function automatic bit pv_of(cfg_t cfg, logic [63:0] word, bit valid, int vertex_z0);
+  function automatic int region_of(cfg_t cfg, logic [63:0] word);
     int abs_eta;
     int region;
-    int z0;
-    int dz;
     abs_eta = int'($signed(word[27:16]));
     if (abs_eta < 0) abs_eta = -abs_eta;
     region = 0;
     for (int i = 0; i < cfg.region_last; i++) if (abs_eta >= cfg.eta_bound[i]) region++;
-    z0 = int'($signed(word[59:48]));
-    dz = z0 * 8 - vertex_z0;
-    if (dz < 0) dz = -dz;
-    return valid && int'(word[45:43]) >= cfg.quality_cut && dz <= cfg.dz_cut[region];
+    return region;
+  endfunction
+
+  function automatic int dz_of(logic [63:0] word, int vertex_z0);
+    int dz;
+    dz = int'($signed(word[59:48])) * 8 - vertex_z0;
+    return dz < 0 ? -dz : dz;
+  endfunction
+
+  function automatic bit pv_of(cfg_t cfg, logic [63:0] word, bit valid, int vertex_z0);
+    return valid && int'(word[45:43]) >= cfg.quality_cut &&
+        dz_of(word, vertex_z0) <= cfg.dz_cut[region_of(cfg, word)];
   endfunction
 
   function automatic int key(int epoch, int seq);
@@ -697,6 +705,8 @@ package tb_pvf_pkg;
     harvested = '0;
     harvest_known = 1;
     last_event_edge = -RetireCycles - 1;
+    last_tlast_edge = -RetireCycles - 1;
+    last_apply_edge = -RetireCycles - 1;
   endfunction
 
   function automatic longint floor_div(longint dividend, longint divisor);

@@ -23,6 +23,7 @@ module tb_pvf_scoreboard
   localparam int DrainQuiet = 300;
   localparam int DrainTimeout = 200000;
   localparam int RecipEntries = 256;
+  localparam int NearCycles = 16;
 
   typedef enum int {
     InWaitFirst,
@@ -66,6 +67,7 @@ module tb_pvf_scoreboard
   int event_count;
   event_t events[int];
   logic [63:0] stored_words[$];
+  bit same_beat[$];
   int beat_index;
   int current_index;
   longint offer_edge;
@@ -146,11 +148,13 @@ module tb_pvf_scoreboard
     event_count = 0;
     events.delete();
     stored_words.delete();
+    same_beat.delete();
     claim_next = 0;
     retire_next = 0;
     occupied = 0;
     events_forgotten += pending;
     if (pending > 0) cover_hit("core_reset_forgets_events");
+    if (out_active) cover_hit("core_reset_cuts_output");
     pending = 0;
     out_order.delete();
     out_active = 0;
@@ -187,10 +191,14 @@ module tb_pvf_scoreboard
 
   function automatic void store_words(int seq, logic [127:0] data);
     for (int w = 0; w < 2; w++) begin
-      if (data[64*w+:16] == 0) continue;
+      if (data[64*w+:16] == 0) begin
+        cover_hit("null_word");
+        continue;
+      end
       events[seq].tracks_in++;
       if (events[seq].stored < TRACKS) begin
         stored_words.push_back(data[64*w+:64]);
+        same_beat.push_back(w == 1 && data[15:0] != 0);
         events[seq].stored++;
       end else begin
         events[seq].truncated++;
@@ -242,6 +250,7 @@ module tb_pvf_scoreboard
             dropped: 0
         };
         last_event_edge = edge_count;
+        if (edge_count - last_apply_edge <= NearCycles) cover_hit("apply_before_first_beat");
         if (have_prev) begin
           check(edge_count - prev_t0 >= SlotCycles, $sformatf(
                 "event %0d accepted %0d cycles after the previous one", seq, edge_count - prev_t0));
@@ -268,6 +277,8 @@ module tb_pvf_scoreboard
       end
       default: ;
     endcase
+
+    if (s_tlast) last_tlast_edge = edge_count;
 
     // a discarded beat counts its tracks a fixed number of cycles after its acceptance
     if (in_state == InDiscard) begin
@@ -304,36 +315,59 @@ module tb_pvf_scoreboard
     longint position;
     int best_start;
     int bin;
+    int last_bin;
     int pt;
     int e;
     int f;
+    bit tie;
     vertex_t vertex;
     vertex = '{default: 0};
     foreach (hist[b]) hist[b] = 0;
+    last_bin = -1;
     for (int i = 0; i < events[seq].stored; i++) begin
       logic [63:0] word;
       word = stored_words[events[seq].first_word+i];
       pt   = int'(word[15:0]);
-      if (int'(word[45:43]) < cfg.quality_cut || pt < cfg.pt_cut) continue;
+      if (int'(word[45:43]) < cfg.quality_cut || pt < cfg.pt_cut) begin
+        last_bin = -1;
+        continue;
+      end
       bin = (int'($signed(word[59:48])) - int'(cfg.offset)) >>> cfg.width_shift;
       if (bin < 0 || bin >= BINS) begin
         vertex.outside++;
+        last_bin = -1;
         continue;
       end
       vertex.filled++;
       hist[bin] += pt < cfg.pt_saturation ? pt : cfg.pt_saturation;
+      if (pt > cfg.pt_saturation) cover_hit("track_saturated");
+      if (same_beat[events[seq].first_word+i] && bin == last_bin) cover_hit("fill_pair_one_bin");
+      last_bin = bin;
     end
 
-    best_sum   = -1;
+    best_sum = -1;
     best_start = 0;
+    tie = 0;
     for (int s = 0; s + cfg.window <= BINS; s++) begin
       window_sum = 0;
       for (int i = 0; i < cfg.window; i++) window_sum += hist[s+i];
       if (window_sum > best_sum) begin
-        best_sum   = window_sum;
+        best_sum = window_sum;
         best_start = s;
+        tie = 0;
+      end else if (window_sum == best_sum && s >= best_start + cfg.window) begin
+        tie = 1;
       end
     end
+
+    // the window and the bins of the event
+    cover_hit($sformatf("window_%0d", cfg.window));
+    cover_hit($sformatf("width_shift_%0d", cfg.width_shift));
+    if (best_sum > 0 && tie) cover_hit("peak_tie");
+    if (best_sum > 0 && best_start == 0) cover_hit("peak_at_bin_0");
+    if (best_sum > 0 && best_start == BINS - cfg.window) cover_hit("peak_at_last_start");
+    if (best_sum > 0 && best_sum == cfg.min_sum) cover_hit("vertex_at_min_sum");
+    if (best_sum > 0 && best_sum < cfg.min_sum) cover_hit("vertex_below_min_sum");
     moment = 0;
     for (int i = 0; i < cfg.window; i++) moment += i * hist[best_start+i];
 
@@ -344,7 +378,10 @@ module tb_pvf_scoreboard
       f = int'(((best_sum << (22 - e)) >> 14) - 256);
       scaled = moment * recip[f] + (longint'(1) << (e + 2));
       mean = scaled >> (e + 3);
-      if (mean > longint'(cfg.window - 1) << 8) mean = longint'(cfg.window - 1) << 8;
+      if (mean > longint'(cfg.window - 1) << 8) begin
+        mean = longint'(cfg.window - 1) << 8;
+        cover_hit("vertex_mean_limited");
+      end
     end
     position = (longint'(best_start) << 8) + 128 + mean;
     position = (longint'(cfg.offset) <<< 3) + (((position << cfg.width_shift) + 16) >>> 5);
@@ -454,6 +491,7 @@ module tb_pvf_scoreboard
     end
     events[seq].have_record = 1;
     record_check(seq, out_exp[index]);
+    if (last_out_edge == edge_count && occupied == 1) cover_hit("slot_freed_at_claim");
     counts = retire_counts(out_exp[index]);
     if (occupied >= 2) begin
       counts[CounterEventsDropped] = counts[CounterEventsOut];
@@ -569,6 +607,21 @@ module tb_pvf_scoreboard
                   vertex_z0
                   ));
             if (m_tdata[64*w+42]) cover_hit("track_flagged");
+            cover_hit($sformatf("region_%0d", region_of(cfg, m_tdata[64*w+:64])));
+            if (vertex_valid && int'(m_tdata[64*w+43+:3]) >= cfg.quality_cut) begin
+              if (dz_of(
+                      m_tdata[64*w+:64], vertex_z0
+                  ) == cfg.dz_cut[region_of(
+                      cfg, m_tdata[64*w+:64]
+                  )])
+                cover_hit("track_at_dz_cut");
+              if (dz_of(
+                      m_tdata[64*w+:64], vertex_z0
+                  ) == cfg.dz_cut[region_of(
+                      cfg, m_tdata[64*w+:64]
+                  )] + 1)
+                cover_hit("track_past_dz_cut");
+            end
           end
         end
       end
@@ -673,6 +726,7 @@ module tb_pvf_scoreboard
         in_state = InDiscard;
       end
       if (s_tvalid && (!last_s_tvalid || last_s_handshake)) offer_edge = edge_count;
+      if (in_state == InOpen && !s_tvalid) cover_hit("input_gap");
       if ($isunknown(s_tready)) fail("s_axis_tready unknown");
       if (in_state == InWaitFirst && have_prev && edge_count - prev_t0 < SlotCycles) begin
         if (s_tvalid && s_tready) fail("first beat accepted before cycle 86 of the previous event");

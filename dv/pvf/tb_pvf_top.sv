@@ -416,9 +416,29 @@ module tb_pvf_top
         "snapshot_seq",
         "snapshot_reset_completed",
         "snapshot_reset_performed",
-        "snapshot_reset_lost"
+        "snapshot_reset_lost",
+        "slot_freed_at_claim",
+        "core_reset_cuts_output",
+        "null_word",
+        "input_gap",
+        "track_saturated",
+        "fill_pair_one_bin",
+        "peak_tie",
+        "peak_at_bin_0",
+        "peak_at_last_start",
+        "vertex_at_min_sum",
+        "vertex_below_min_sum",
+        "vertex_mean_limited",
+        "track_at_dz_cut",
+        "track_past_dz_cut",
+        "apply_after_last_beat",
+        "apply_before_first_beat"
     };
     foreach (names[i]) cover_declare(names[i]);
+    for (int window = 1; window <= 8; window++) cover_declare($sformatf("window_%0d", window));
+    for (int shift = 0; shift <= 12 - $clog2(BINS); shift++)
+    cover_declare($sformatf("width_shift_%0d", shift));
+    for (int region = 0; region < 4; region++) cover_declare($sformatf("region_%0d", region));
 
     void'(read_stim({case_dir, "/stim.txt"}));
     void'(read_expect({case_dir, "/expect.txt"}));
