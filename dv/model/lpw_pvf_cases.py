@@ -820,6 +820,36 @@ def case_snapshot(case):
         traffic(4)
 
 
+def case_snapshot_reset(case):
+    rng = case.rng
+
+    def idle():
+        return int(rng.integers(0, 180))
+
+    case.comment("a core reset returns SNAPSHOT_SEQ and the counter registers to zero")
+    counter_traffic(case, 3)
+    case.counters_in_traffic("snap", idle())
+    counter_traffic(case, 4)
+    case.counters_in_traffic("clear", idle())
+    case.drain()
+    case.read(ADDR_SNAPSHOT_SEQ)
+    case.reset_core(8)
+    case.read(ADDR_SNAPSHOT_SEQ)
+    for address in COUNTERS.values():
+        case.read(address, allow_drop_dependent=True)
+
+    case.comment("an APB reset at each phase of a snapshot and clear write, in traffic")
+    counter_traffic(case, 4)
+    case.counters_in_traffic("snap", idle())
+    for phase in (0, 1, 2, 3, 4, 5, 6, 7, 8, 10, 13):
+        counter_traffic(case, int(rng.integers(3, 6)))
+        case.counters_in_traffic("clear", idle(), apb_reset=(phase, int(rng.integers(2, 7))))
+    counter_traffic(case, 4)
+    case.counters_in_traffic("snap", idle())
+    case.drain()
+    case.read(ADDR_SNAPSHOT_SEQ)
+
+
 def case_reduced(case):
     rng = case.rng
     top = arith.max_width_shift(case.bins)
@@ -867,6 +897,7 @@ CASES = [
     ("regs", 23, case_regs, {}),
     ("resets", 24, case_resets, {}),
     ("snapshot", 25, case_snapshot, {}),
+    ("snapshot_reset", 27, case_snapshot_reset, {}),
     ("reduced", 26, case_reduced, {"tracks": 32, "bins": 64}),
     ("reduced_16x64", 27, case_reduced, {"tracks": 16, "bins": 64}),
 ]
