@@ -10,11 +10,12 @@ from pathlib import Path
 
 GOAL = 90.0
 MEASURED_DIR = "rtl"
-LEFT_OUT = {"rtl/lpw_tables_pkg.sv"}
 # line and branch take every point of that kind, an arm name takes that arm whole
 KINDS = {"line", "branch", "if", "else", "cond_then", "cond_else", "case"}
 COVER_LINE = re.compile(r"^cover: (\S+) (\d+)\s*$")
-SUMMARY_LINE = re.compile(r"^tb_top: \d+ passed, \d+ failed")
+
+# the block's RTL files, set by main from its file list
+MEASURED = set()
 
 
 class Failure(Exception):
@@ -40,9 +41,24 @@ def read_points(path):
 
 
 def measured(file_name):
-    path = Path(file_name)
-    return (path.parent.as_posix() == MEASURED_DIR and path.suffix == ".sv"
-            and file_name not in LEFT_OUT)
+    return file_name in MEASURED
+
+
+def read_filelist(path, left_out):
+    """RTL files of a file list, in the top folder of the RTL, less those left out"""
+    files = set()
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("//") or line.startswith("+") or line.startswith("-"):
+            continue
+        source = Path(line)
+        if source.parent.as_posix() == MEASURED_DIR and source.suffix == ".sv":
+            if not source.is_file():
+                raise Failure(f"{path}: no file {line}")
+            files.add(line)
+    if not files:
+        raise Failure(f"{path}: no RTL files listed")
+    return files - set(left_out)
 
 
 def span_lines(text):
@@ -56,10 +72,15 @@ def span_lines(text):
 
 
 def read_exclusions(path):
-    """One exclusion a line: file, line or first-last, kinds, "source text", reason."""
+    """One exclusion a line: file, line or first-last, kinds, "source text", reason.
+    Only those on the block's files are kept."""
     exclusions = []
     for number, line in enumerate(path.read_text().splitlines(), start=1):
         if not line.strip():
+            continue
+        if not Path(line.split()[0]).is_file():
+            raise Failure(f"{path}:{number}: no file {line.split()[0]}")
+        if not measured(line.split()[0]):
             continue
         match = re.fullmatch(r'(\S+)\s+(\d+)(?:-(\d+))?\s+(\S+)\s+"([^"]+)"\s+(\S.*)', line)
         if not match:
@@ -195,7 +216,8 @@ def cover_points(plan_path):
     return names
 
 
-def read_cover_counts(run_dir, tests):
+def read_cover_counts(run_dir, tests, top):
+    summary_line = re.compile(rf"^{re.escape(top)}: \d+ passed, \d+ failed")
     counts = defaultdict(int)
     problems = []
     for test in tests:
@@ -212,7 +234,7 @@ def read_cover_counts(run_dir, tests):
                 found += 1
             elif line.startswith("cover:"):
                 problems.append(f"{test}: cover line not understood: {line}")
-            summary = summary or bool(SUMMARY_LINE.match(line))
+            summary = summary or bool(summary_line.match(line))
         if found == 0 or not summary:
             problems.append(f"{test}: no cover counts or summary line in {log}")
     return counts, problems
@@ -231,14 +253,26 @@ def main():
     parser.add_argument("--run", type=Path, required=True, help="folder of the test run")
     parser.add_argument("--out", type=Path, required=True, help="folder of the reports")
     parser.add_argument("--exclusions", type=Path, default=Path("dv/coverage/exclusions.txt"))
-    parser.add_argument("--plan", type=Path, default=Path("doc/verification.rst"))
+    parser.add_argument("--plan", type=Path, required=True,
+                        help="verification plan with the cover point table")
+    parser.add_argument("--filelist", type=Path, required=True, help="file list of the block")
+    parser.add_argument("--left-out", nargs="*", default=[],
+                        help="listed files that are not measured, such as a generated table")
+    parser.add_argument("--tests", required=True,
+                        help="regular expression of the testbench tops whose tests are merged")
+    parser.add_argument("--top", required=True, help="top-level testbench of the cover points")
     args = parser.parse_args()
+    MEASURED.update(read_filelist(args.filelist, args.left_out))
     args.out.mkdir(parents=True, exist_ok=True)
     failed = []
     skipped = []
 
-    # merge of every test that passed
-    tests = plan_rows(args.run)
+    # merge of every test of the block that passed
+    tests = [(name, top) for name, top in plan_rows(args.run)
+             if re.fullmatch(args.tests, top)]
+    if not tests:
+        raise Failure(f"no test of {args.run / 'plan.txt'} runs a testbench '{args.tests}'")
+
     inputs = []
     passed = set()
     for name, _ in tests:
@@ -266,8 +300,7 @@ def main():
         if exclusion["used"] == 0:
             failed.append(f"{exclusion['where']}: exclusion matches no coverage point")
     table = tally(kept)
-    rtl_files = sorted(str(path) for path in Path(MEASURED_DIR).glob("*.sv")
-                       if measured(str(path)))
+    rtl_files = sorted(MEASURED)
     lines = ["file                        lines           branches"]
     total_lines = [0, 0]
     total_branches = [0, 0]
@@ -297,10 +330,10 @@ def main():
         failed.append(f"branch coverage {branch_total:.1f}% is below {GOAL:.0f}%")
 
     # cover points of the test plan, from the top-level tests that passed
-    top_tests = [name for name, top in tests if top == "tb_top" and name in passed]
+    top_tests = [name for name, top in tests if top == args.top and name in passed]
     if not top_tests:
         failed.append("no top-level test passed, so no cover point can be checked")
-    counts, problems = read_cover_counts(args.run, top_tests)
+    counts, problems = read_cover_counts(args.run, top_tests, args.top)
     failed += problems
     cover_report = []
     for name in cover_points(args.plan):
