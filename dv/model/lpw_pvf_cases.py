@@ -202,10 +202,11 @@ class Case:
                 raise ValueError("%s: a core reset may meet event %d at its retire edge"
                                  % (self.name, item["index"]))
 
-    def reset_core(self, cycles):
+    def reset_core(self, cycles, with_apb=False):
+        """a core reset, or both resets together, which behave as one"""
         self._cut_off()
         self.block.reset_core()
-        self.stim.append("X core %d" % cycles)
+        self.stim.append("X %s %d" % ("both" if with_apb else "core", cycles))
         self.expect.append("X")
         self.flight = []
         self.apb_since_beat = False
@@ -730,6 +731,34 @@ def case_resets(case):
     case.event(physics_words(case, 60))
 
 
+def case_resets_both(case):
+    case.configure(window=5, offset=-1024, width_shift=3, min_sum=60, dz_cut=[90, 90, 90, 90])
+    for _ in range(5):
+        case.event(physics_words(case, 60))
+    case.comment("both resets in the middle of an event")
+    case.partial_event(physics_words(case, 60)[:24])
+    case.reset_core(20, with_apb=True)
+    case.comment("configuration, vertex registers and counters at their reset values")
+    for address in (ADDR_HIST, ADDR_WINDOW, ADDR_STATUS, ADDR_APPLY_EVENT, ADDR_VERTEX_EVENT,
+                    ADDR_VERTEX, ADDR_VERTEX_SUM, ADDR_SNAPSHOT_SEQ, COUNTERS["EVENTS_IN"]):
+        case.read(address)
+    for _ in range(4):
+        case.event(physics_words(case, 140))
+    case.configure(window=2)
+    for _ in range(3):
+        case.event(physics_words(case, 140))
+    case.drain()
+    case.snapshot()
+    case.read(COUNTERS["EVENTS_IN"])
+    case.read(COUNTERS["TRACKS_IN"])
+    case.comment("both resets after the traffic has left")
+    case.reset_core(6, with_apb=True)
+    case.read(ADDR_WINDOW)
+    case.read(ADDR_SNAPSHOT_SEQ)
+    case.event(physics_words(case, 60))
+    case.event(physics_words(case, 60))
+
+
 def counter_traffic(case, count):
     """physics, truncated, overlong and null events"""
     rng = case.rng
@@ -896,6 +925,7 @@ CASES = [
     ("cfg_last_beat", 22, case_cfg_last_beat, {}),
     ("regs", 23, case_regs, {}),
     ("resets", 24, case_resets, {}),
+    ("resets_both", 28, case_resets_both, {}),
     ("snapshot", 25, case_snapshot, {}),
     ("snapshot_reset", 27, case_snapshot_reset, {}),
     ("reduced", 26, case_reduced, {"tracks": 32, "bins": 64}),

@@ -25,6 +25,7 @@ package tb_pvf_pkg;
     logic [127:0] beat;
     int cycles;
     int phase;
+    bit both;
     int epoch;
     int line;
   } stim_rec_t;
@@ -412,6 +413,7 @@ package tb_pvf_pkg;
           beat: 0,
           cycles: 0,
           phase: 0,
+          both: 0,
           epoch: epoch,
           line: line_number
       };
@@ -467,8 +469,10 @@ package tb_pvf_pkg;
         end
         "X": begin
           items = $sscanf(line, "%s %s %d", token, which, rec.cycles) - 2;
-          if (which == "core") begin
+          // both resets together behave as a core reset
+          if (which == "core" || which == "both") begin
             rec.kind = RecResetCore;
+            rec.both = which == "both";
             epoch++;
             staged = cfg_default();
             active = cfg_default();

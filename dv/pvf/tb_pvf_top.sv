@@ -275,9 +275,17 @@ module tb_pvf_top
       if (stim[i].kind == RecResetCore) begin
         @(negedge clk);
         rst_n = 1'b0;
+        if (stim[i].both) begin
+          presetn = 1'b0;
+          cover_hit("both_resets");
+        end
         reset_state[i] = 1;
         cover_hit("core_reset");
         repeat (stim[i].cycles) @(posedge clk);
+        if (stim[i].both) begin
+          @(negedge pclk);
+          presetn = 1'b1;
+        end
         @(negedge clk);
         rst_n = 1'b1;
       end else begin
@@ -432,7 +440,8 @@ module tb_pvf_top
         "track_at_dz_cut",
         "track_past_dz_cut",
         "apply_after_last_beat",
-        "apply_before_first_beat"
+        "apply_before_first_beat",
+        "both_resets"
     };
     foreach (names[i]) cover_declare(names[i]);
     for (int window = 1; window <= 8; window++) cover_declare($sformatf("window_%0d", window));
