@@ -89,6 +89,11 @@ register data and words, which are hexadecimal.
      - The same with an APB reset that meets the write.
    * - ``X core CYCLES``, ``X apb CYCLES``
      - Core or APB reset, held for ``CYCLES`` cycles of its clock.
+   * - ``X both CYCLES``
+     - Both resets from the same ``clk`` edge, held for ``CYCLES`` ``clk``
+       cycles. ``presetn`` is released first, on a falling ``pclk`` edge,
+       and ``rst_n`` on the next falling ``clk`` edge. The testbench expects
+       a core reset.
 
 .. list-table:: Records of ``expect.txt``, one group an event
    :header-rows: 1
@@ -321,6 +326,13 @@ Tests
      - Core reset in mid-event and after the traffic, APB reset while events
        stream, and an access in flight at each. resets_random uses a
        ``pclk`` equal to ``clk``.
+   * - resets_both, resets_both_random
+     - resets_both
+     - always, random 60 %
+     - Both resets together in mid-event and after the traffic, with an
+       access in flight. The configuration, the vertex registers and the
+       counters read their reset values after it. resets_both_random uses a
+       ``pclk`` equal to ``clk``.
    * - snapshot, snapshot_random, snapshot_claim
      - snapshot
      - 700 of 1,500 cycles stalled, random 60 %, ``+claim_edge``
@@ -419,11 +431,15 @@ the regions and the dz cut from every output track.
        ``core_reset_cuts_output``
      - resets in traffic, a core reset that cuts off events and an output
        event in progress
-     - the resets and snapshot_reset tests, and the last two in the resets
-       tests only
+     - the resets, resets_both and snapshot_reset tests, ``apb_reset`` not in
+       resets_both, and the last two not in snapshot_reset
+   * - ``both_resets``
+     - both resets together
+     - the resets_both tests
    * - ``core_reset_in_flight``, ``apb_reset_in_flight``
      - an access met by the reset
-     - the resets and snapshot_reset tests
+     - the resets and snapshot_reset tests, and ``apb_reset_in_flight`` also
+       in the resets_both tests
    * - ``pslverr_after_core_reset``, ``pslverr_after_apb_reset``
      - accesses refused while the core side recovers
      - every test at power-on, and the resets and snapshot_reset tests
@@ -492,8 +508,9 @@ worked by hand (the reciprocal table, bins and cuts, the peak rules, the
 vertex, the mean limit, the region and ``pv`` rule) and its accuracy target.
 ``dv/model/test_pvf_model.py`` checks the transaction model's event, register
 and counter behavior on small cases, several with answers worked by hand, and
-that the committed cases equal what ``make pvf-cases`` writes. Each runs as a script
-and prints one line a test.
+that the committed cases equal what ``make pvf-cases`` writes. Each runs as a
+script, prints one line a test and exits with an error if one fails. No make
+target runs them.
 
 Coverage
 --------
@@ -524,9 +541,11 @@ reason in ``dv/coverage/exclusions.txt``. The report is written to
      - 100% of 350 branches
    * - cover points
      - every one
-     - all 84 hit
+     - all 85 hit
 
-The three exclusions of the block's own files are the ingest state's default
+With ``JOBS=8`` the run of both blocks took 6 minutes 55 seconds, on a
+machine that other work shared. The three exclusions of the block's own files
+are the ingest state's default
 arm, the staged write's default arm, and the reciprocal table's constant
 function, which runs only at elaboration. Those of the shared bridge are the
 released block's.
@@ -538,8 +557,8 @@ A single test can be run by hand from the repository root, for example:
 
 .. code-block:: text
 
-   verilator --binary --timing --assert --top-module tb_pvf_top \
-     -f rtl/lpw_pvf.f -f dv/pvf/tb.f
+   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+     --top-module tb_pvf_top -f rtl/lpw_pvf.f -f dv/pvf/tb.f
    obj_dir/Vtb_pvf_top +case=dv/tests/cases/pvf_mixed +seed=7 +ready=random:70
 
 The plusargs are ``+case=DIR``, ``+seed=N``, ``+ready=MODE``,
