@@ -23,8 +23,10 @@ takes the context when it starts.
 Every module carries the prefix ``lpw_pvf_`` except those shared with
 Lithophone-PUPPI: the APB bridge (``lpw_apb_bridge`` and its two halves, with
 the register request and response as type parameters), the counter
-(``lpw_counter``), the reset synchronizer and the egress buffer bank
-(``lpw_egress_bank``, with the beat as a type parameter).
+(``lpw_counter``), the reset synchronizer, the egress buffer bank
+(``lpw_egress_bank``, with the beat as a type parameter) and the ingest's event
+framing (``lpw_event_framer``: pacing, forced close, discard, sequence number
+and fill buffer).
 
 Clocks and resets
 -----------------

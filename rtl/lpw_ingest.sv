@@ -33,7 +33,6 @@ module lpw_ingest
 
   localparam int unsigned Buffers = 2;
   localparam int unsigned AgeWidth = 7;
-  localparam logic [AgeWidth-1:0] AgeMax = '1;
   localparam int unsigned SwapDelay = TimeSwap - TimeClose;
   localparam int unsigned RefCycles = LANES / RefsPerCycle;
   localparam int unsigned CopyCycles = LANES / CopyWidth;
@@ -45,12 +44,6 @@ module lpw_ingest
   localparam int unsigned ProductWidth = 2 * PtWidth;
   localparam int unsigned ProductIndexWidth = $clog2(ProductWidth);
   localparam int unsigned HalfWidth = PtWidth / 2;
-
-  typedef enum logic [1:0] {
-    StateIdle,
-    StateOpen,
-    StateDiscard
-  } state_e;
 
   // per-word pipeline records
   typedef struct packed {
@@ -74,14 +67,12 @@ module lpw_ingest
     logic [1:0] bad_type;
   } beat_count_t;
 
-  state_e state;
-  logic running;
-  logic [AgeWidth-1:0] slot_age;
-  logic fill_buffer;
-  logic [SeqWidth-1:0] next_seq;
   logic accept;
   logic first_beat;
+  logic discard;
   logic close_at_limit;
+  logic [AgeWidth-1:0] slot_age;
+  logic fill_buffer;
 
   // per-buffer event context
   cfg_t [Buffers-1:0] meta_cfg;
@@ -152,56 +143,28 @@ module lpw_ingest
   logic [ReadTimeWidth-1:0] ref_index;
   logic [ReadTimeWidth-1:0] copy_index;
 
-  // accept and pacing
-  assign s_axis_tready = running && ((state != StateIdle) || (slot_age >= AgeWidth'(SlotCycles)));
-  assign accept = s_axis_tvalid && s_axis_tready;
-  assign first_beat = accept && (state == StateIdle);
-  assign close_at_limit = (state == StateOpen) && (slot_age == AgeWidth'(TimeClose)) &&
-      !(accept && s_axis_tlast);
+  // event framing
+  lpw_event_framer #(
+      .SLOT_CYCLES(SlotCycles),
+      .CLOSE_CYCLE(TimeClose),
+      .SEQ_WIDTH  (SeqWidth),
+      .AGE_WIDTH  (AgeWidth)
+  ) u_framer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tlast(s_axis_tlast),
+      .accept(accept),
+      .first_beat(first_beat),
+      .discard(discard),
+      .close_at_limit(close_at_limit),
+      .slot_age(slot_age),
+      .event_seq(event_seq),
+      .fill_buffer(fill_buffer)
+  );
 
   assign event_start = first_beat;
-  assign event_seq = next_seq;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      running <= 1'b0;
-      state <= StateIdle;
-      slot_age <= AgeMax;
-      fill_buffer <= 1'b1;
-      next_seq <= '0;
-    end else begin
-      running <= 1'b1;
-
-      if (first_beat) begin
-        slot_age <= AgeWidth'(1);
-        fill_buffer <= !fill_buffer;
-        next_seq <= next_seq + 1'b1;
-      end else if (slot_age != AgeMax) begin
-        slot_age <= slot_age + 1'b1;
-      end
-
-      case (state)
-        StateIdle: begin
-          if (first_beat) begin
-            state <= s_axis_tlast ? StateIdle : StateOpen;
-          end
-        end
-        StateOpen: begin
-          if (accept && s_axis_tlast) begin
-            state <= StateIdle;
-          end else if (close_at_limit) begin
-            state <= StateDiscard;
-          end
-        end
-        StateDiscard: begin
-          if (accept && s_axis_tlast) begin
-            state <= StateIdle;
-          end
-        end
-        default: state <= StateIdle;
-      endcase
-    end
-  end
 
   // input register
   always_ff @(posedge clk or negedge rst_n) begin
@@ -210,8 +173,8 @@ module lpw_ingest
       in_discard <= 1'b0;
       in_buffer  <= 1'b0;
     end else begin
-      in_store   <= accept && (state != StateDiscard);
-      in_discard <= accept && (state == StateDiscard);
+      in_store   <= accept && !discard;
+      in_discard <= accept && discard;
       in_buffer  <= first_beat ? !fill_buffer : fill_buffer;
     end
   end
@@ -226,7 +189,7 @@ module lpw_ingest
   always_ff @(posedge clk) begin
     if (first_beat) begin
       meta_cfg[!fill_buffer] <= cfg_next;
-      meta_seq[!fill_buffer] <= next_seq;
+      meta_seq[!fill_buffer] <= event_seq;
     end
   end
 
@@ -584,13 +547,6 @@ module lpw_ingest
     assert (2 ** EventCountWidth > WordsPerBeat * SlotCycles)
     else $fatal(1, "lpw_ingest: EventCountWidth cannot hold an event's candidates");
   end
-
-  // stream handshake and pacing
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axis_tready && state == StateIdle |-> slot_age >= AgeWidth'(SlotCycles));
-  assert property (@(posedge clk) disable iff (!rst_n)
-      event_start |-> state == StateIdle && s_axis_tready && s_axis_tvalid);
-  assert property (@(posedge clk) disable iff (!rst_n) close_at_limit |=> state == StateDiscard);
 
   // fill counts never pass the lane count
   for (genvar b = 0; b < Buffers; b++) begin : g_count_check

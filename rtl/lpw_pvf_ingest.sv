@@ -31,17 +31,10 @@ module lpw_pvf_ingest
 
   localparam int unsigned Buffers = 2;
   localparam int unsigned AgeWidth = 7;
-  localparam logic [AgeWidth-1:0] AgeMax = '1;
   localparam int unsigned SwapDelay = TimeSwap - TimeClose;
   localparam int unsigned DiffWidth = Z0Width + 1;
   localparam int unsigned BinFieldWidth = Z0Width;
   localparam logic [TrackCountWidth-1:0] TrackLimit = TrackCountWidth'(TRACKS);
-
-  typedef enum logic [1:0] {
-    StateIdle,
-    StateOpen,
-    StateDiscard
-  } state_e;
 
   // one word after classification
   typedef struct packed {
@@ -52,14 +45,12 @@ module lpw_pvf_ingest
     track_t word;
   } class_word_t;
 
-  state_e state;
-  logic running;
-  logic [AgeWidth-1:0] slot_age;
-  logic fill_buffer;
-  logic [SeqWidth-1:0] next_seq;
   logic accept;
   logic first_beat;
+  logic discard;
   logic close_at_limit;
+  logic [AgeWidth-1:0] slot_age;
+  logic fill_buffer;
 
   // configuration and number of each buffer's event
   pvf_cfg_t [Buffers-1:0] meta_cfg;
@@ -111,62 +102,34 @@ module lpw_pvf_ingest
   logic swap_load;
   logic swap_from;
 
-  // accept and pacing
-  assign s_axis_tready = running && ((state != StateIdle) || (slot_age >= AgeWidth'(SlotCycles)));
-  assign accept = s_axis_tvalid && s_axis_tready;
-  assign first_beat = accept && (state == StateIdle);
-  assign close_at_limit = (state == StateOpen) && (slot_age == AgeWidth'(TimeClose)) &&
-      !(accept && s_axis_tlast);
+  // event framing
+  lpw_event_framer #(
+      .SLOT_CYCLES(SlotCycles),
+      .CLOSE_CYCLE(TimeClose),
+      .SEQ_WIDTH  (SeqWidth),
+      .AGE_WIDTH  (AgeWidth)
+  ) u_framer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tlast(s_axis_tlast),
+      .accept(accept),
+      .first_beat(first_beat),
+      .discard(discard),
+      .close_at_limit(close_at_limit),
+      .slot_age(slot_age),
+      .event_seq(event_seq),
+      .fill_buffer(fill_buffer)
+  );
 
   assign event_start = first_beat;
-  assign event_seq = next_seq;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      running <= 1'b0;
-      state <= StateIdle;
-      slot_age <= AgeMax;
-      fill_buffer <= 1'b1;
-      next_seq <= '0;
-    end else begin
-      running <= 1'b1;
-
-      if (first_beat) begin
-        slot_age <= AgeWidth'(1);
-        fill_buffer <= !fill_buffer;
-        next_seq <= next_seq + 1'b1;
-      end else if (slot_age != AgeMax) begin
-        slot_age <= slot_age + 1'b1;
-      end
-
-      case (state)
-        StateIdle: begin
-          if (first_beat) begin
-            state <= s_axis_tlast ? StateIdle : StateOpen;
-          end
-        end
-        StateOpen: begin
-          if (accept && s_axis_tlast) begin
-            state <= StateIdle;
-          end else if (close_at_limit) begin
-            state <= StateDiscard;
-          end
-        end
-        StateDiscard: begin
-          if (accept && s_axis_tlast) begin
-            state <= StateIdle;
-          end
-        end
-        default: state <= StateIdle;
-      endcase
-    end
-  end
 
   // configuration snapshot at the first beat
   always_ff @(posedge clk) begin
     if (first_beat) begin
       meta_cfg[!fill_buffer] <= cfg_next;
-      meta_seq[!fill_buffer] <= next_seq;
+      meta_seq[!fill_buffer] <= event_seq;
     end
   end
 
@@ -178,9 +141,9 @@ module lpw_pvf_ingest
       in_discard <= 1'b0;
       in_buffer <= 1'b0;
     end else begin
-      in_open <= accept && (state != StateDiscard);
+      in_open <= accept && !discard;
       in_first <= first_beat;
-      in_discard <= accept && (state == StateDiscard);
+      in_discard <= accept && discard;
       in_buffer <= first_beat ? !fill_buffer : fill_buffer;
     end
   end
@@ -426,21 +389,9 @@ module lpw_pvf_ingest
     end
   end
 
-  // stream handshake and pacing
-  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready |-> running);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axis_tready && state == StateIdle |-> slot_age >= AgeWidth'(SlotCycles));
-  assert property (@(posedge clk) disable iff (!rst_n)
-      event_start |-> state == StateIdle && s_axis_tready && s_axis_tvalid);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      event_start |=> !event_start [* SlotCycles - 1]);
-  assert property (@(posedge clk) disable iff (!rst_n) close_at_limit |=> state == StateDiscard);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state == StateDiscard |-> !event_start && slot_age > AgeWidth'(TimeClose));
-
   // discarded tracks come three cycles after their beat
   assert property (@(posedge clk) disable iff (!rst_n) discard_count != '0 |-> $past(
-      accept && state == StateDiscard, 3
+      accept && discard, 3
   ));
 
   // no fill outside the bins, and fills only for stored tracks
