@@ -8,7 +8,9 @@ first accepted beat, its cycle 0. A sequencer token carrying the event's
 context (``ctx_t``: configuration snapshot, sequence number, flags and counts)
 passes from unit to unit with the event and starts each one. Every unit keeps
 the context of the event it is working on, so two events can be in one unit at
-once only on separate resources.
+once only on separate resources. The ingest's event framing (pacing, forced
+close, discard and sequence number) is the module ``lpw_event_framer``, which
+the primary-vertex finder's ingest uses too.
 
 .. code-block:: text
 

@@ -18,7 +18,7 @@ NOTICE = ("# deliberate test bugs: run.py plants each row in a copy of the work 
 
 # unit, files and the unit test that covers them
 UNITS = [
-    ("ingest", ["lpw_ingest*.sv"], "ingest"),
+    ("ingest", ["lpw_ingest*.sv", "lpw_event_framer*.sv"], "ingest"),
     ("pair_array", ["lpw_pair*.sv"], "alpha"),
     ("recip_term", ["lpw_recip_term*.sv"], "alpha"),
     ("accum_log", ["lpw_acc*.sv", "lpw_merge*.sv", "lpw_log2*.sv"], "alpha"),
@@ -31,7 +31,7 @@ UNITS = [
 
 # the primary-vertex finder's units, each with a unit test or a top-level test of dv/pvf
 PVF_UNITS = [
-    ("ingest", ["lpw_pvf_ingest*.sv", "lpw_pvf_store*.sv"], "dv/pvf/pvf_mixed_random"),
+    ("ingest", ["lpw_pvf_ingest*.sv", "lpw_pvf_store*.sv", "lpw_event_framer*.sv"], "dv/pvf/pvf_mixed_random"),
     ("histogram", ["lpw_pvf_hist*.sv"], "dv/pvf/pvf_mixed_random"),
     ("peak", ["lpw_pvf_peak*.sv"], "pvf_peak_vertex"),
     ("vertex", ["lpw_pvf_vertex*.sv"], "pvf_peak_vertex"),
