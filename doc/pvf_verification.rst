@@ -34,7 +34,7 @@ Testbench
        ``+pclk_ps`` sets it, with a random phase. A power-on reset of both
        domains, a read of ``ID`` in the first ``pclk`` cycle after it, and a
        write with ``pstrb`` of 0111 that must be refused.
-   * - upstream link (``tb_pvf_upstream``)
+   * - upstream link (``tb_upstream``, shared with Lithophone-PUPPI)
      - Replays the ``E`` and ``B`` records with their idle cycles and holds
        each beat until ``s_axis_tready``. It resets with the core.
    * - APB host (``tb_pvf_apb_host``)

@@ -1,6 +1,7 @@
 `timescale 1ns / 1ps
 
 module tb_pvf_apb_host
+  import tb_replay_pkg::*;
   import tb_pvf_pkg::*;
 #(
     parameter int unsigned BINS = 256

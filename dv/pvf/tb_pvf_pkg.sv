@@ -2,33 +2,7 @@
 
 package tb_pvf_pkg;
 
-  // records of stim.txt
-  typedef enum int {
-    RecWrite,
-    RecRead,
-    RecEvent,
-    RecBeat,
-    RecDrain,
-    RecResetCore,
-    RecResetApb,
-    RecCounters
-  } rec_kind_e;
-
-  typedef struct {
-    rec_kind_e kind;
-    logic [11:0] addr;
-    logic [31:0] data;
-    bit err;
-    int event_index;
-    int idle;
-    bit last;
-    logic [127:0] beat;
-    int cycles;
-    int phase;
-    bit both;
-    int epoch;
-    int line;
-  } stim_rec_t;
+  import tb_replay_pkg::*;
 
   // configuration fields that the testbench recomputes pv from
   typedef struct {
@@ -162,38 +136,15 @@ package tb_pvf_pkg;
   // case contents
   int case_tracks;
   int case_bins;
-  stim_rec_t stim[$];
   cfg_t event_cfg[int];
   out_rec_t out_exp[int];
   logic [63:0] out_words_exp[$];
   int discard_exp[int];
-  int prev_upstream[$];
-  int prev_apb[$];
-  int prev_drain[$];
-  int prev_event[$];
-  int prev_counters[$];
-  int epochs;
 
   // progress of the record streams
-  int upstream_done;
-  int apb_done;
-  int apb_started;
-  int reset_state[int];
-  int drain_state[int];
-  int drain_request;
-  int drain_ack;
-  int epoch_now;
   int last_retired;
-  realtime reset_release_time;
-  realtime clk_period_ns;
-  realtime pclk_period_ns;
 
   // counter increments since the last core reset, at their clk edges
-  longint clk_edge;
-  realtime clk_edge_time;
-  longint clk_period_ps;
-  realtime apb_setup_time;
-  longint last_event_edge;
   longint last_tlast_edge;
   longint last_apply_edge;
   increment_t increments[$];
@@ -205,10 +156,6 @@ package tb_pvf_pkg;
   counter_vec_t harvested;
   bit harvest_known;
 
-  // results
-  int checks_passed;
-  int checks_failed;
-  int cover_count[string];
 
   function automatic cfg_t cfg_default();
     cfg_t cfg;
@@ -279,72 +226,9 @@ package tb_pvf_pkg;
         dz_of(word, vertex_z0) <= cfg.dz_cut[region_of(cfg, word)];
   endfunction
 
-  function automatic int key(int epoch, int seq);
-    return epoch * 65536 + seq;
-  endfunction
-
-  function automatic void pass();
-    checks_passed++;
-  endfunction
-
-  function automatic void fail(string text);
-    checks_failed++;
-    if (checks_failed <= 50) $display("%t ERROR: %s", $realtime, text);
-    if (checks_failed == 50) $display("%t ERROR: further errors are counted only", $realtime);
-  endfunction
-
-  function automatic void check(bit ok, string text);
-    if (ok) pass();
-    else fail(text);
-  endfunction
-
-  function automatic void cover_hit(string name);
-    if (cover_count.exists(name)) cover_count[name]++;
-    else cover_count[name] = 1;
-  endfunction
-
-  function automatic void cover_declare(string name);
-    if (!cover_count.exists(name)) cover_count[name] = 0;
-  endfunction
-
-  // xorshift32, so both simulators draw the same traffic from one seed
-  function automatic int unsigned next_random(ref int unsigned state);
-    int unsigned x;
-    x = state;
-    x ^= x << 13;
-    x ^= x >> 17;
-    x ^= x << 5;
-    state = x;
-    return x;
-  endfunction
-
-  function automatic int unsigned seed_state(int unsigned seed, int unsigned stream);
-    int unsigned state;
-    state = seed * 32'h9E37_79B9 + stream * 32'h85EB_CA6B + 32'h1234_5677;
-    if (state == 0) state = 1;
-    void'(next_random(state));
-    void'(next_random(state));
-    return state;
-  endfunction
-
   function automatic bit is_counter(logic [11:0] addr);
     for (int i = 0; i < Counters; i++) if (CounterAddr[i] == addr) return 1;
     return 0;
-  endfunction
-
-  function automatic int first_token(string line, output string token);
-    int count;
-    token = "";
-    count = $sscanf(line, "%s", token);
-    return count;
-  endfunction
-
-  function automatic bit blank_line(string line);
-    for (int i = 0; i < line.len(); i++) begin
-      if (line[i] == "#") return 1;
-      if (line[i] != " " && line[i] != "\t" && line[i] != "\n" && line[i] != 8'd13) return 0;
-    end
-    return 1;
   endfunction
 
   // the header names the build that the case was written for
@@ -407,7 +291,7 @@ package tb_pvf_pkg;
           addr: 0,
           data: 0,
           err: 0,
-          event_index: 0,
+          seq: 0,
           idle: 0,
           last: 0,
           beat: 0,
@@ -433,8 +317,8 @@ package tb_pvf_pkg;
         end
         "E": begin
           rec.kind = RecEvent;
-          items = $sscanf(line, "%s %d %d", token, rec.event_index, rec.idle) - 2;
-          if (items == 1) event_cfg[rec.event_index] = active;
+          items = $sscanf(line, "%s %d %d", token, rec.seq, rec.idle) - 2;
+          if (items == 1) event_cfg[rec.seq] = active;
         end
         "B": begin
           rec.kind = RecBeat;
@@ -711,26 +595,6 @@ package tb_pvf_pkg;
     last_event_edge = -RetireCycles - 1;
     last_tlast_edge = -RetireCycles - 1;
     last_apply_edge = -RetireCycles - 1;
-  endfunction
-
-  function automatic longint floor_div(longint dividend, longint divisor);
-    longint quotient;
-    quotient = dividend / divisor;
-    if (dividend % divisor != 0 && dividend < 0) quotient--;
-    return quotient;
-  endfunction
-
-  // clk edges are evenly spaced, so the edge number of any time follows from the last edge seen
-  function automatic longint edge_at_or_after(realtime at);
-    longint offset;
-    offset = longint'((at - clk_edge_time) * 1000.0);
-    return clk_edge - floor_div(-offset, clk_period_ps);
-  endfunction
-
-  function automatic longint edge_at_or_before(realtime at);
-    longint offset;
-    offset = longint'((at - clk_edge_time) * 1000.0);
-    return clk_edge + floor_div(offset, clk_period_ps);
   endfunction
 
   function automatic void add_increment(longint at, counter_vec_t delta);

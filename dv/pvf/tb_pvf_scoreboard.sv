@@ -1,6 +1,7 @@
 `timescale 1ns / 1ps
 
 module tb_pvf_scoreboard
+  import tb_replay_pkg::*;
   import tb_pvf_pkg::*;
 #(
     parameter int unsigned TRACKS = 128,
@@ -239,7 +240,7 @@ module tb_pvf_scoreboard
         pending++;
         events_seen++;
         events[seq] = '{
-            event_index: record >= 0 ? stim[record].event_index : -1,
+            event_index: record >= 0 ? stim[record].seq : -1,
             t0: edge_count,
             tracks_in: 0,
             truncated: 0,

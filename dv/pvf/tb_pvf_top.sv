@@ -9,6 +9,7 @@
 `endif
 
 module tb_pvf_top
+  import tb_replay_pkg::*;
   import tb_pvf_pkg::*;
 #(
     parameter int unsigned TRACKS = `TB_TRACKS,
@@ -174,7 +175,7 @@ module tb_pvf_top
     end
   end
 
-  tb_pvf_upstream u_upstream (
+  tb_upstream u_upstream (
       .clk(clk),
       .rst_n(rst_n),
       .tvalid(s_axis_tvalid),

@@ -1,3 +1,4 @@
+dv/tb/tb_replay_pkg.sv
 dv/tb/tb_pkg.sv
 dv/tb/tb_upstream.sv
 dv/tb/tb_consumer.sv

@@ -1,6 +1,7 @@
 `timescale 1ns / 1ps
 
 module tb_apb_host
+  import tb_replay_pkg::*;
   import tb_pkg::*;
 (
     input  logic        pclk,

@@ -1,7 +1,7 @@
 `timescale 1ns / 1ps
 
 module tb_consumer
-  import tb_pkg::*;
+  import tb_replay_pkg::*;
 #(
     parameter int unsigned TUSER_WIDTH = 18
 ) (

@@ -1,6 +1,7 @@
 `timescale 1ns / 1ps
 
 module tb_scoreboard
+  import tb_replay_pkg::*;
   import tb_pkg::*;
 #(
     parameter int unsigned LANES = 64

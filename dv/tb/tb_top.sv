@@ -10,6 +10,7 @@
 `endif
 
 module tb_top
+  import tb_replay_pkg::*;
   import tb_pkg::*;
 #(
     parameter int unsigned LANES = `TB_LANES

@@ -1,7 +1,7 @@
 `timescale 1ns / 1ps
 
 module tb_upstream
-  import tb_pkg::*;
+  import tb_replay_pkg::*;
 (
     input  logic         clk,
     input  logic         rst_n,
