@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/tb/tb_replay_pkg.sv
 dv/tb/tb_consumer.sv
 dv/pvf/tb_pvf_pkg.sv
