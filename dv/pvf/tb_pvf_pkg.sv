@@ -64,8 +64,6 @@ package tb_pvf_pkg;
   localparam logic [11:0] AddrSnapshotSeq = 12'h118;
   localparam logic [31:0] IdValue = 32'h4C56_0100;
   localparam logic [31:0] ControlApply = 32'h1;
-  localparam logic [31:0] ControlClear = 32'h2;
-  localparam logic [31:0] ControlSnapshot = 32'h4;
   localparam logic [31:0] HistReset = 32'h0004_0800;
 
   localparam int Counters = 14;
@@ -249,159 +247,32 @@ package tb_pvf_pkg;
     end
   endfunction
 
-  function automatic bit read_stim(string path);
-    int fd;
-    string line;
-    string token;
-    string which;
-    string reset_word;
-    int line_number;
-    int epoch;
-    int last_upstream;
-    int last_apb;
-    int last_drain;
-    int last_event;
-    int last_counters;
-    int items;
-    stim_rec_t rec;
+  // the configuration that each event meets, from the writes that the model accepted
+  function automatic bit read_pvf_stim(string path);
     cfg_t staged;
     cfg_t active;
-
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      fail($sformatf("cannot open %s", path));
-      return 0;
-    end
-    epoch = 0;
-    line_number = 0;
+    bit   opened;
+    opened = read_stim(path, 1);
+    if (case_header != "") read_header(case_header, path);
     staged = cfg_default();
     active = cfg_default();
-    while (!$feof(
-        fd
-    )) begin
-      line = "";
-      if ($fgets(line, fd) == 0) break;
-      line_number++;
-      if (line_number <= 2 && line.len() > 7 && line.substr(0, 5) == "# case")
-        read_header(line, path);
-      if (blank_line(line)) continue;
-      void'(first_token(line, token));
-      rec = '{
-          kind: RecDrain,
-          addr: 0,
-          data: 0,
-          err: 0,
-          seq: 0,
-          idle: 0,
-          last: 0,
-          beat: 0,
-          cycles: 0,
-          phase: 0,
-          both: 0,
-          epoch: epoch,
-          line: line_number
-      };
-      items = 0;
-      case (token)
-        "W": begin
-          rec.kind = RecWrite;
-          items = $sscanf(line, "%s %h %h %d", token, rec.addr, rec.data, rec.err) - 3;
-          if (items == 1 && !rec.err) begin
-            if (rec.addr == AddrControl && rec.data[0]) active = staged;
-            else cfg_write(staged, rec.addr, rec.data);
-          end
-        end
-        "R": begin
-          rec.kind = RecRead;
-          items = $sscanf(line, "%s %h %h %d", token, rec.addr, rec.data, rec.err) - 3;
-        end
-        "E": begin
-          rec.kind = RecEvent;
-          items = $sscanf(line, "%s %d %d", token, rec.seq, rec.idle) - 2;
-          if (items == 1) event_cfg[rec.seq] = active;
-        end
-        "B": begin
-          rec.kind = RecBeat;
-          items = $sscanf(line, "%s %d %d %h", token, rec.idle, rec.last, rec.beat) - 3;
-        end
-        "D": begin
-          rec.kind = RecDrain;
-          items = 1;
-        end
-        "K": begin
-          rec.kind = RecCounters;
-          reset_word = "";
-          items = $sscanf(line, "%s %s %d %s %d %d", token, which, rec.idle, reset_word, rec.phase,
-                          rec.cycles);
-          // a record without a reset gives EOF instead of 3 in one simulator, so that form
-          // is read again on its own
-          if (items != 6 && reset_word == "")
-            items = $sscanf(line, "%s %s %d", token, which, rec.idle);
-          if (items == 3) items = 1;
-          else if (items == 6 && reset_word == "apb" && rec.cycles > 0) items = 1;
-          else items = 0;
-          case (which)
-            "snap": rec.data = ControlSnapshot;
-            "clear": rec.data = ControlSnapshot | ControlClear;
-            "zero": rec.data = ControlClear;
-            "hold": rec.data = 0;
-            default: items = 0;
-          endcase
-
-          // only a snapshot numbers the write that a reset meets
-          if (rec.cycles > 0 && !rec.data[2]) items = 0;
-        end
-        "X": begin
-          items = $sscanf(line, "%s %s %d", token, which, rec.cycles) - 2;
-          // both resets together behave as a core reset
-          if (which == "core" || which == "both") begin
-            rec.kind = RecResetCore;
-            rec.both = which == "both";
-            epoch++;
-            staged = cfg_default();
-            active = cfg_default();
-          end else if (which == "apb") begin
-            rec.kind = RecResetApb;
-          end else begin
-            items = 0;
-          end
-        end
-        default: items = 0;
-      endcase
-      if (items != 1) begin
-        fail($sformatf("%s:%0d: cannot parse '%s'", path, line_number, line));
-        continue;
-      end
-      stim.push_back(rec);
-    end
-    $fclose(fd);
-    epochs = epoch + 1;
-
-    // the last record of each stream before every record
-    last_upstream = -1;
-    last_apb = -1;
-    last_drain = -1;
-    last_event = -1;
-    last_counters = -1;
     foreach (stim[i]) begin
-      prev_upstream.push_back(last_upstream);
-      prev_apb.push_back(last_apb);
-      prev_drain.push_back(last_drain);
-      prev_event.push_back(last_event);
-      prev_counters.push_back(last_counters);
       case (stim[i].kind)
-        RecEvent: begin
-          last_upstream = i;
-          last_event = i;
+        RecWrite: begin
+          if (!stim[i].err) begin
+            if (stim[i].addr == AddrControl && stim[i].data[0]) active = staged;
+            else cfg_write(staged, stim[i].addr, stim[i].data);
+          end
         end
-        RecBeat: last_upstream = i;
-        RecWrite, RecRead: last_apb = i;
-        RecDrain: last_drain = i;
-        RecCounters: last_counters = i;
+        RecEvent: event_cfg[stim[i].seq] = active;
+        RecResetCore: begin
+          staged = cfg_default();
+          active = cfg_default();
+        end
         default: ;
       endcase
     end
-    return 1;
+    return opened;
   endfunction
 
   // V, T and C records belong to the O record before them

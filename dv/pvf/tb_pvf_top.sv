@@ -450,7 +450,7 @@ module tb_pvf_top
     cover_declare($sformatf("width_shift_%0d", shift));
     for (int region = 0; region < 4; region++) cover_declare($sformatf("region_%0d", region));
 
-    void'(read_stim({case_dir, "/stim.txt"}));
+    void'(read_pvf_stim({case_dir, "/stim.txt"}));
     void'(read_expect({case_dir, "/expect.txt"}));
     $display("tb_pvf_top: case %s, %0d records, %0d expected events, seed %0d, pclk %0d ps",
              case_dir, stim.size(), out_exp.size(), seed, pclk_ps);

@@ -30,7 +30,12 @@ package tb_replay_pkg;
     int line;
   } stim_rec_t;
 
+  // meaning of a K record
+  localparam logic [31:0] ControlClear = 32'h2;
+  localparam logic [31:0] ControlSnapshot = 32'h4;
+
   // case contents
+  string case_header;
   stim_rec_t stim[$];
   int prev_upstream[$];
   int prev_apb[$];
@@ -138,6 +143,149 @@ package tb_replay_pkg;
     for (int i = 0; i < line.len(); i++) begin
       if (line[i] == "#") return 1;
       if (line[i] != " " && line[i] != "\t" && line[i] != "\n" && line[i] != 8'd13) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic bit read_stim(string path, bit both_allowed);
+    int fd;
+    string line;
+    string token;
+    string which;
+    string reset_word;
+    int line_number;
+    int epoch;
+    int last_upstream;
+    int last_apb;
+    int last_drain;
+    int last_event;
+    int last_counters;
+    int items;
+    stim_rec_t rec;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return 0;
+    end
+    epoch = 0;
+    line_number = 0;
+    while (!$feof(
+        fd
+    )) begin
+      line = "";
+      if ($fgets(line, fd) == 0) break;
+      line_number++;
+      if (line_number <= 2 && line.len() > 7 && line.substr(0, 5) == "# case") case_header = line;
+      if (blank_line(line)) continue;
+      void'(first_token(line, token));
+      rec = '{
+          kind: RecDrain,
+          addr: 0,
+          data: 0,
+          err: 0,
+          seq: 0,
+          idle: 0,
+          last: 0,
+          beat: 0,
+          cycles: 0,
+          phase: 0,
+          both: 0,
+          epoch: epoch,
+          line: line_number
+      };
+      items = 0;
+      case (token)
+        "W": begin
+          rec.kind = RecWrite;
+          items = $sscanf(line, "%s %h %h %d", token, rec.addr, rec.data, rec.err) - 3;
+        end
+        "R": begin
+          rec.kind = RecRead;
+          items = $sscanf(line, "%s %h %h %d", token, rec.addr, rec.data, rec.err) - 3;
+        end
+        "E": begin
+          rec.kind = RecEvent;
+          items = $sscanf(line, "%s %d %d", token, rec.seq, rec.idle) - 2;
+        end
+        "B": begin
+          rec.kind = RecBeat;
+          items = $sscanf(line, "%s %d %d %h", token, rec.idle, rec.last, rec.beat) - 3;
+        end
+        "D": begin
+          rec.kind = RecDrain;
+          items = 1;
+        end
+        "K": begin
+          rec.kind = RecCounters;
+          reset_word = "";
+          items = $sscanf(line, "%s %s %d %s %d %d", token, which, rec.idle, reset_word, rec.phase,
+                          rec.cycles);
+          // a record without a reset gives EOF instead of 3 in one simulator, so that form
+          // is read again on its own
+          if (items != 6 && reset_word == "")
+            items = $sscanf(line, "%s %s %d", token, which, rec.idle);
+          if (items == 3) items = 1;
+          else if (items == 6 && reset_word == "apb" && rec.cycles > 0) items = 1;
+          else items = 0;
+          case (which)
+            "snap": rec.data = ControlSnapshot;
+            "clear": rec.data = ControlSnapshot | ControlClear;
+            "zero": rec.data = ControlClear;
+            "hold": rec.data = 0;
+            default: items = 0;
+          endcase
+
+          // only a snapshot numbers the write that a reset meets
+          if (rec.cycles > 0 && !rec.data[2]) items = 0;
+        end
+        "X": begin
+          items = $sscanf(line, "%s %s %d", token, which, rec.cycles) - 2;
+          // both resets together behave as a core reset
+          if (which == "core" || (both_allowed && which == "both")) begin
+            rec.kind = RecResetCore;
+            rec.both = which == "both";
+            epoch++;
+          end else if (which == "apb") begin
+            rec.kind = RecResetApb;
+          end else begin
+            items = 0;
+          end
+        end
+        default: items = 0;
+      endcase
+      if (items != 1) begin
+        fail($sformatf("%s:%0d: cannot parse '%s'", path, line_number, line));
+        continue;
+      end
+      stim.push_back(rec);
+    end
+    $fclose(fd);
+    epochs = epoch + 1;
+
+    // the last record of each stream before every record
+    last_upstream = -1;
+    last_apb = -1;
+    last_drain = -1;
+    last_event = -1;
+    last_counters = -1;
+    foreach (stim[i]) begin
+      prev_upstream.push_back(last_upstream);
+      prev_apb.push_back(last_apb);
+      prev_drain.push_back(last_drain);
+      prev_event.push_back(last_event);
+      prev_counters.push_back(last_counters);
+      case (stim[i].kind)
+        RecEvent: begin
+          last_upstream = i;
+          last_event = i;
+        end
+        RecBeat: last_upstream = i;
+        RecWrite, RecRead: last_apb = i;
+        RecDrain: last_drain = i;
+        RecCounters: last_counters = i;
+        default: ;
+      endcase
     end
     return 1;
   endfunction

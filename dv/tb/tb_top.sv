@@ -415,7 +415,7 @@ module tb_top
     };
     foreach (names[i]) cover_declare(names[i]);
 
-    void'(read_stim({case_dir, "/stim.txt"}));
+    void'(read_stim({case_dir, "/stim.txt"}, 0));
     void'(read_expect({case_dir, "/expect.txt"}));
     $display("tb_top: case %s, %0d records, %0d expected events, seed %0d, pclk %0d ps", case_dir,
              stim.size(), out_exp.size(), seed, pclk_ps);
