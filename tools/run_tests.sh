@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # usage: tools/run_tests.sh poppy|verilator all|unit|top OUTDIR
-# environment: JOBS, UNIT_SEEDS, TEST_TIMEOUT, COVERAGE, KNOWN_FAILURES, TEST_BLOCKS
+# environment: JOBS, UNIT_SEEDS, TEST_TIMEOUT, BUILD_TIMEOUT, COVERAGE, KNOWN_FAILURES, TEST_BLOCKS
 set -u
 
 sim=$1
@@ -9,6 +9,8 @@ out=$3
 jobs=${JOBS:-$(nproc)}
 seeds=${UNIT_SEEDS:-1 2 3}
 limit=${TEST_TIMEOUT:-900}
+# a build may take longer than a run, on a machine that compiles several models at once
+build_limit=${BUILD_TIMEOUT:-1800}
 known_file=${KNOWN_FAILURES:-dv/known_failures.txt}
 coverage=${COVERAGE:-0}
 # blocks whose tests run, lpw and pvf; unit folders named pvf_* belong to pvf
@@ -113,7 +115,7 @@ build_one() {
   # take longer than the timeout to compile at -Os and their tests run for seconds
   [[ $coverage == 1 ]] && extra=(--coverage-line --coverage-user -MAKEFLAGS OPT_FAST=-O0)
   # shellcheck disable=SC2086
-  if timeout "$limit" verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  if timeout "$build_limit" verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique -O2 --build-jobs 2 "${extra[@]}" \
     -Mdir "$dir" --top-module "$top" $lists >"$dir/build.log" 2>&1; then
     echo ok >"$dir/status"
@@ -173,7 +175,7 @@ run_one() {
 }
 
 export -f build_one run_one
-export sim out limit coverage
+export sim out limit build_limit coverage
 
 if [[ $sim == verilator && -s $plan ]]; then
   cut -f2,3,6 "$plan" | sort -u | tr '\t' '\n' |
