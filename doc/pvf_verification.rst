@@ -535,18 +535,19 @@ reason in ``dv/coverage/exclusions.txt``. The report is written to
      - result (``make coverage``)
    * - lines
      - 90%
-     - 100% of 471 lines
+     - 100% of 482 lines
    * - branches
      - 90%
-     - 100% of 350 branches
+     - 100% of 358 branches
    * - cover points
      - every one
      - all 85 hit
 
-With ``JOBS=8`` the run of both blocks took 6 minutes 55 seconds, on a
-machine that other work shared. The three exclusions of the block's own files
-are the ingest state's default
-arm, the staged write's default arm, and the reciprocal table's constant
+The figures are those of the RTL with the shared event framer, whose 10 lines
+and 15 branches count in both blocks. With ``JOBS=8`` the run of both blocks
+took 6 minutes 55 seconds, on a machine that other work shared. The three
+exclusions of the block's own files are the event framer's default state arm,
+the staged write's default arm, and the reciprocal table's constant
 function, which runs only at elaboration. Those of the shared bridge are the
 released block's.
 
