@@ -155,6 +155,11 @@ pvf-cases:
 pvf-accuracy:
 	python3 dv/model/lpw_pvf_accuracy.py
 
+# the seeded-cone jet finder's replay cases
+.PHONY: jet-cases
+jet-cases:
+	python3 dv/model/lpw_jet_cases.py
+
 # release checks on the layout build, outside CI
 .PHONY: equiv netlist-test netlist-reset
 
