@@ -155,6 +155,15 @@ package lpw_jet_pkg;
     logic [JetCountWidth-1:0] jets_dropped;
   } jet_retire_t;
 
+  // event at the claim, the context with the sorter's and the cluster's results
+  typedef struct packed {
+    jet_ctx_t ctx;
+    logic [ParticleCountWidth-1:0] kept;
+    logic [InputCountWidth-1:0] truncated;
+    logic seeds_left;
+    logic [ParticleCountWidth-1:0] clustered;
+  } jet_event_t;
+
   // schedule, in cycles after the event's first accepted beat, the same for every build
   localparam int unsigned SlotCycles = 86;
   localparam int unsigned TimeClose = 85;
