@@ -51,12 +51,114 @@ Cycles count from the event's first accepted beat.
 Ingest
 ------
 
-Ingest section.
+The ingest (``lpw_jet_ingest``) frames events with the shared event framer
+(``lpw_event_framer``), which paces first beats 86 cycles apart, closes an
+event at the end of cycle 85 and discards beats up to ``tlast`` after a forced
+close. At the first beat the ingest copies ``cfg_next`` and the sequence
+number into one of two context buffers, so that the next event can start
+while the closed one still waits for its swap. A beat accepted in cycle t
+passes four registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - stage
+     - edge ending
+     - holds
+   * - input
+     - t
+     - The beat, and whether it opened an event, belongs to an open one or
+       was discarded.
+   * - cut
+     - t + 1
+     - For each word: present (nonzero pt in an open event), passed (pt at
+       or above ``constituent_pt`` of the event), and the partial products
+       pt x eta[7:0], pt x eta[11:8], pt x phi[7:0] and pt x phi[10:8].
+   * - product
+     - t + 2
+     - For each word an ``entry_t``, valid when the word passed, with
+       ``pt_eta`` and ``pt_phi`` summed from their partial products.
+   * - order
+     - t + 3
+     - The pair as ``insert[1:0]``, and the event counts.
+
+The low partial product is an unsigned 16 by 8 multiply and the high one a
+signed 16 by 4 (eta) or 16 by 3 (phi) multiply, so no stage holds more than a
+16 by 8 multiply. The product stage adds the high part shifted left by 8.
+
+The order stage swaps the pair only when word 1 passed and either word 0 did
+not or word 1 has the higher pt. A tie therefore keeps the arrival order, and
+a lone passing word is always in ``insert[0]``. The sorter takes the pair at
+the edge ending t + 4.
+
+The particles in, below the cut and passed are counted in the order stage and
+restarted there by the event's first beat. The last count of an event lands
+at the edge ending 88 (beat accepted in 85), and the first count of the next
+event at the edge ending 89 at the earliest (first beat in 86). The context is
+taken at the edge ending 89, between the two, so ``swap`` and ``ctx`` are
+valid together in cycle 90. The overlong flag is set at the forced close and
+cleared when the next first beat reaches the order stage, at the same edge.
+
+The nonzero words of a beat discarded after a forced close are counted in the
+cut stage and presented as ``discard_count`` in cycle t + 3, so that the
+control adds them at the edge ending t + 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - output
+     - valid in cycle
+   * - ``event_start``, ``event_seq``
+     - 0, combinational with the first beat
+   * - ``insert``
+     - t + 4 for a beat accepted in t, so 4 to 89 for the event's own beats
+   * - ``discard_count``
+     - t + 3 for a discarded beat accepted in t
+   * - ``swap``, ``ctx``
+     - 90
 
 Sorter
 ------
 
-Sorter section.
+The sorter (``lpw_jet_sorter``) holds ``CANDIDATES`` entries in flops, valid
+entries first and ordered by pt, entry 0 the highest. Each cycle it takes the
+pair ``insert[1:0]`` from the ingest. Every entry compares its pt with both
+new words. An entry is ahead of a new word when it is valid and its pt is at
+least the word's pt, and every entry is ahead of an absent word. Because the
+ingest orders the pair, both compare results are a run of ones followed by
+zeros, and an entry ahead of ``insert[0]`` is also ahead of ``insert[1]``.
+With p entries ahead of ``insert[0]`` and q ahead of ``insert[1]``, entry j
+takes:
+
+- its own value, for j < p;
+- ``insert[0]``, for j = p;
+- entry j - 1, for p < j <= q;
+- ``insert[1]``, for j = q + 1;
+- entry j - 2, for j > q + 1.
+
+Exactly one source is selected for each entry, so the next value is an AND-OR
+of five sources. The one-cycle loop holds a single 16-bit compare, a decode of
+two gates and the five-way select. The pair compare lies in the ingest to keep
+it out of this loop. An entry moved past ``CANDIDATES`` - 1 falls off the end,
+and a new word whose place would be ``CANDIDATES`` is not taken. A new word
+goes after every entry of equal pt, and ``insert[0]`` before ``insert[1]``, so
+the list is the order of the kept particles in the arithmetic specification.
+
+The kept count is the number of valid entries. Each cycle the sorter adds the
+new words to it, limits the sum to ``CANDIDATES`` and adds the excess to the
+truncated count, which covers both a word that pushes the lowest entry off and
+a word that is not taken.
+
+A swap treats the list as empty for the compare and for the load, so the
+inserts of the swap cycle, which are the next event's first words, land in
+entries 0 and 1, and both counts restart from that cycle's words. The last
+insert of an event is taken at the edge ending 89, so ``list``, ``kept`` and
+``truncated`` hold the complete event in cycle 90, while ``swap`` is high, and
+the cluster loads them at the edge ending 90. A reset clears the valid bits
+and the counts. The particle fields are not reset and are never read while
+their entry is invalid.
 
 Cluster
 -------
