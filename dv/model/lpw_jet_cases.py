@@ -214,6 +214,59 @@ def isolated_jets(rng, count, pt_range=(80, 400), spacing=260, per_jet=4, phi_st
     return words
 
 
+def exact_particles(case, count, pileup=200, cut=None):
+    """exactly count particles of generated events that pass the cut"""
+    cut = case.block.staged["constituent_pt"] if cut is None else cut
+    words = []
+    while len(words) < count:
+        words += [w for w in physics_words(case, pileup) if w & 0xFFFF >= cut]
+    return words[:count]
+
+
+def full_event(rng, jets, per_jet, pt_range=(80, 400)):
+    """jets isolated clusters of per_jet particles each, at a random offset"""
+    words = isolated_jets(rng, jets, pt_range=pt_range, per_jet=per_jet,
+                          phi_start=-700 + int(rng.integers(0, 100)))
+    order = rng.permutation(len(words))
+    return [words[i] for i in order]
+
+
+def random_retune(case, wide=False):
+    """a random change of some configuration fields, applied at the next event"""
+    rng = case.rng
+    fields = {}
+    if rng.random() < 0.7:
+        if wide:
+            fields["cone_r2"] = int(rng.choice([1, 191, 0x1FFFF, int(rng.integers(1, 0x20000))]))
+        else:
+            fields["cone_r2"] = cone_r2_of(rng.uniform(0.1, 1.0))
+    if rng.random() < 0.5:
+        fields["seed_pt"] = int(rng.choice([1, 0xFFFF, int(rng.integers(1, 400))])
+                                if wide else rng.integers(8, 80))
+    if rng.random() < 0.5:
+        fields["constituent_pt"] = int(rng.choice([0, 0xFFFF, int(rng.integers(0, 200))])
+                                       if wide else rng.integers(0, 12))
+    if not fields:
+        fields["cone_r2"] = cone_r2_of(rng.uniform(0.1, 1.0))
+    case.configure(**fields)
+    if wide and rng.random() < 0.4:
+        case.write(int(rng.choice(STAGED)), int(rng.integers(0, 1 << 32)), 1)
+        case.apply(1)
+
+
+def stream_event(case, words, idle=0):
+    """an event sent back to back or, half the time, with a few input gaps"""
+    rng = case.rng
+    if rng.random() < 0.5:
+        beats = ev.pack(words, rng, gap_percent=int(rng.integers(3, 15)), max_gap=3)
+        return case.event(beats, idle, beats=True)
+    return case.event(words, idle)
+
+
+def at_offset(rng, pt, eta, phi, deta, dphi):
+    return ev.particle(rng, pt, eta + deta, phi + dphi)
+
+
 # cases
 
 def case_smoke(case):
@@ -226,8 +279,673 @@ def case_smoke(case):
         case.event(physics_words(case, 60), idle=5 * n)
 
 
+def case_empty(case):
+    rng = case.rng
+    case.comment("no word, null words only, one beat and several")
+    case.event([])
+    case.event(ev.null_words(rng, 1))
+    case.event(ev.null_words(rng, 12))
+    case.comment("every particle below the cut, then every one below the seed threshold")
+    case.event(ev.sprinkle(rng, ev.uniform_particles(rng, 20, pt_range=(1, 4)),
+                           ev.null_words(rng, 3)))
+    case.event(ev.uniform_particles(rng, 30, pt_range=(4, 20)))
+    case.configure(constituent_pt=0, seed_pt=0xFFFF)
+    case.event(ev.uniform_particles(rng, 40, pt_range=(1, 0xFFFF)))
+    case.event([ev.particle(rng, 0xFFFF, 0, 0)])
+    case.event([])
+
+
+def case_one_particle(case):
+    rng = case.rng
+    case.comment("one particle in the lower word, in the upper word, and among null words")
+    for pt in (20, 21, 19, 4, 3, 1, 0xFFFF):
+        word = ev.particle(rng, pt, int(rng.integers(-2048, 2048)), int(rng.integers(-720, 720)))
+        case.event([word])
+        case.event([0, word])
+        case.event(ev.sprinkle(rng, [word], ev.null_words(rng, 5)))
+
+
+def case_thresholds(case):
+    rng = case.rng
+    for seed_pt, constituent_pt in ((20, 4), (100, 100), (7, 30), (1, 0), (0xFFFF, 0xFFFF)):
+        case.configure(seed_pt=seed_pt, constituent_pt=constituent_pt)
+        case.comment("seed_pt %d, constituent_pt %d" % (seed_pt, constituent_pt))
+        words = []
+        for n, pt in enumerate((seed_pt, seed_pt - 1, constituent_pt, constituent_pt - 1,
+                                seed_pt + 1, constituent_pt + 1)):
+            if 0 < pt <= 0xFFFF:
+                words.append(ev.particle(rng, pt, -1800 + 500 * n, 300 * n - 700))
+        case.event(words)
+        case.event(ev.sprinkle(rng, [w for w in words if w & 0xFFFF < seed_pt],
+                               ev.null_words(rng, 2)))
+        near = [at_offset(rng, pt, 0, 0, d, 0) for d, pt in enumerate(
+            (max(seed_pt - 1, 1), max(constituent_pt, 1), max(constituent_pt - 1, 1)))]
+        case.event(near + [ev.particle(rng, seed_pt, 900, 500)])
+
+
+def case_truncation(case):
+    rng = case.rng
+    candidates = case.candidates
+    case.comment("exactly %d particles that pass, and one more" % candidates)
+    case.event(ev.uniform_particles(rng, candidates, pt_range=(4, 2000)))
+    case.event(ev.uniform_particles(rng, candidates + 1, pt_range=(4, 2000)))
+    words = ev.uniform_particles(rng, candidates + 1, pt_range=(4, 2000))
+    words[int(rng.integers(0, len(words)))] = ev.particle(rng, 4, 0, 0)
+    case.event(words)
+    case.comment("a full window, the highest pt kept")
+    case.event(ev.uniform_particles(rng, ev.WINDOW_WORDS, pt_range=(4, 0x10000)))
+    case.event(ev.uniform_particles(rng, ev.WINDOW_WORDS - 1, pt_range=(20, 60)))
+    case.comment("particles below the cut do not count towards the limit")
+    words = ev.uniform_particles(rng, candidates, pt_range=(4, 500))
+    case.event(ev.sprinkle(rng, words, ev.uniform_particles(rng, 40, pt_range=(1, 4))))
+    case.comment("equal pt past the limit, the last arrivals truncated")
+    case.event([ev.particle(rng, 50, int(rng.integers(-2048, 2048)), int(rng.integers(-720, 720)))
+                for _ in range(candidates + 7)])
+    words = [ev.particle(rng, 50 + (n % 2), int(rng.integers(-2048, 2048)),
+                         int(rng.integers(-720, 720))) for n in range(candidates + 20)]
+    case.event(ev.sprinkle(rng, words, ev.null_words(rng, 4)))
+
+
+def case_equal_pt(case):
+    rng = case.rng
+    case.comment("every particle at one pt, seeds in arrival order")
+    words = []
+    for n in range(8):
+        eta = -1600 + 400 * n
+        words += [ev.particle(rng, 64, eta + int(rng.integers(-30, 31)),
+                              int(rng.integers(-720, 720))) for _ in range(16)]
+    case.event(words)
+    order = rng.permutation(len(words))
+    case.event([words[i] for i in order])
+    case.comment("both words of every beat at one pt, and jets of equal pt")
+    words = []
+    for n in range(12):
+        eta = -1800 + 300 * n
+        words += [ev.particle(rng, 30, eta, 100), ev.particle(rng, 30, eta + 5, 110)]
+    case.event(words)
+    words = []
+    for n in range(6):
+        eta = -1500 + 500 * n
+        words += [ev.particle(rng, 100 - 10 * n, eta, -400), ev.particle(rng, 10 * n + 20, eta,
+                                                                         -390)]
+    case.event(words)
+    case.comment("one jet above the others at equal seed pt")
+    words = []
+    for n in range(5):
+        words += [ev.particle(rng, 80, -1000 + 450 * n, 0)]
+        words += [ev.particle(rng, 10, -1000 + 450 * n + 4, 3)] * (n % 3)
+    case.event(words)
+
+
+def case_one_cone(case):
+    rng = case.rng
+    candidates = case.candidates
+    case.comment("every kept particle in one cone")
+    case.event([ev.particle(rng, int(rng.integers(4, 3000)), 300 + int(rng.integers(-60, 61)),
+                            -200 + int(rng.integers(-60, 61))) for _ in range(candidates)])
+    case.configure(cone_r2=cone_r2_of(1.0))
+    case.event([ev.particle(rng, int(rng.integers(4, 3000)), int(rng.integers(-160, 161)),
+                            710 + int(rng.integers(-160, 161))) for _ in range(candidates + 9)])
+    case.configure(cone_r2=0x1FFFF)
+    case.comment("full pt in one cone, the largest sum")
+    case.event([ev.particle(rng, 0xFFFF, -1700 + int(rng.integers(-250, 251)),
+                            int(rng.integers(-250, 251))) for _ in range(candidates)])
+    case.event([ev.particle(rng, 0xFFFF, 2047, 719)] * candidates)
+    case.event([ev.particle(rng, 0xFFFF, -2048, -720)] * (candidates // 2)
+               + [ev.particle(rng, 0xFFFF, -2048 + 255, -720 + 255)] * (candidates // 2))
+
+
+def case_phi_wrap(case):
+    rng = case.rng
+    case.comment("seeds on both sides of phi = +-pi with members across it")
+    for seed_phi in (719, 718, 700, -720, -719, -700):
+        words = [ev.particle(rng, 200, 0, seed_phi)]
+        for _ in range(8):
+            words.append(ev.particle(rng, int(rng.integers(4, 150)), int(rng.integers(-40, 41)),
+                                     seed_phi + int(rng.integers(-60, 61))))
+        case.event(words)
+    case.comment("jet axes that wrap, and phi differences of exactly 720 either way")
+    case.event([ev.particle(rng, 40, 0, 719), ev.particle(rng, 40, 0, -711)])
+    case.event([ev.particle(rng, 40, 0, -720), ev.particle(rng, 40, 0, 710)])
+    case.event([ev.particle(rng, 90, 0, 0), ev.particle(rng, 30, 0, -720),
+                ev.particle(rng, 30, 0, 720)])
+    case.configure(cone_r2=0x1FFFF)
+    case.event([ev.particle(rng, 90, 0, 0), ev.particle(rng, 30, 0, -720),
+                ev.particle(rng, 30, 1, 360), ev.particle(rng, 30, 0, 719)])
+    case.event([ev.particle(rng, 90, 0, -360), ev.particle(rng, 30, 0, 360),
+                ev.particle(rng, 30, 0, 359)])
+    case.configure(cone_r2=cone_r2_of(1.0))
+    case.comment("generated events around phi = +-pi")
+    for _ in range(6):
+        words = ev.jet_particles(rng, float(rng.uniform(20, 300)), int(rng.integers(-900, 900)),
+                                 int(rng.choice([-720, 719])) + int(rng.integers(-30, 31)))
+        case.event(words + ev.edge_particles(rng))
+    case.comment("phi outside [-720, 719] taken as it is")
+    case.configure(cone_r2=0x1FFFF)
+    case.event(ev.illegal_phi_words(rng, 20) + ev.uniform_particles(rng, 10))
+    case.event([make_word(300, 0, 1023), make_word(100, 0, -1024), make_word(50, 0, 1000),
+                make_word(60, 3, 700)])
+
+
+def case_eta_edges(case):
+    rng = case.rng
+    case.comment("particles and jets at eta -2048 and 2047")
+    for eta in (-2048, 2047):
+        inward = 1 if eta < 0 else -1
+        words = [ev.particle(rng, 300, eta, 100)]
+        for _ in range(12):
+            words.append(ev.particle(rng, int(rng.integers(4, 200)),
+                                     eta + inward * int(rng.integers(0, 60)),
+                                     100 + int(rng.integers(-40, 41))))
+        words += [ev.particle(rng, int(rng.integers(20, 200)), eta, int(rng.integers(-720, 720)))
+                  for _ in range(6)]
+        case.event(words)
+    case.event(ev.edge_particles(rng) + ev.edge_particles(rng))
+    case.configure(cone_r2=0x1FFFF)
+    case.event([ev.particle(rng, 0xFFFF, 2047, 0), ev.particle(rng, 0xFFFF, 2047 - 361, 0),
+                ev.particle(rng, 1000, -2048, 0), ev.particle(rng, 999, -2048 + 362, 0)])
+    for _ in range(4):
+        words = []
+        for eta in (-2048, 2047):
+            words += ev.jet_particles(rng, float(rng.uniform(20, 300)), eta,
+                                      int(rng.integers(-720, 720)))
+        case.event(words)
+
+
+def case_many_seeds(case):
+    rng = case.rng
+    case.comment("exactly %d seeds, and more" % case.jets)
+    for count in (case.jets, case.jets + 1, 20, 25):
+        case.event(isolated_jets(rng, count, per_jet=1))
+    case.comment("%d jets and a leftover below the seed threshold" % case.jets)
+    case.event(isolated_jets(rng, case.jets, per_jet=2) + [ev.particle(rng, 19, 1900, 600)])
+    case.event(isolated_jets(rng, case.jets, per_jet=2) + [ev.particle(rng, 20, 1900, 600)])
+    case.configure(seed_pt=100)
+    case.event(isolated_jets(rng, 25, per_jet=3, pt_range=(60, 140)))
+
+
+def case_cone_edge(case):
+    rng = case.rng
+    offsets = [(3, 4), (5, 0), (0, 5), (-4, 3), (4, -3)]
+    for cone_r2 in (1, 2, 25, 191, cone_r2_of(0.1), 8404, cone_r2_of(1.0), 0x1FFFF):
+        case.configure(cone_r2=cone_r2)
+        case.comment("particles at dR^2 = cone_r2 and one past it, cone_r2 %d" % cone_r2)
+        words = []
+        for n in range(6):
+            seed_eta = -1700 + 680 * (n % 6)
+            seed_phi = (719, -720, 0, 400, -300, 700)[n]
+            words.append(ev.particle(rng, 400, seed_eta, seed_phi))
+            # lattice points on the circle and just outside it
+            found = 0
+            for deta in range(0, 363):
+                rest = cone_r2 - deta * deta
+                if rest < 0:
+                    break
+                dphi = int(rest ** 0.5)
+                while dphi * dphi > rest:
+                    dphi -= 1
+                while (dphi + 1) * (dphi + 1) <= rest:
+                    dphi += 1
+                if dphi * dphi != rest or rng.random() < 0.7:
+                    continue
+                sign_eta = 1 if rng.random() < 0.5 else -1
+                sign_phi = 1 if rng.random() < 0.5 else -1
+                words.append(at_offset(rng, 30, seed_eta, seed_phi, sign_eta * deta,
+                                       sign_phi * dphi))
+                words.append(at_offset(rng, 30, seed_eta, seed_phi, -sign_eta * (deta + 1),
+                                       sign_phi * dphi))
+                found += 1
+                if found == 3:
+                    break
+        case.event(words)
+    case.configure(cone_r2=25)
+    seed = [ev.particle(rng, 100, 0, 0)]
+    case.event(seed + [at_offset(rng, 20, 0, 0, deta, dphi) for deta, dphi in offsets])
+    case.event(seed + [at_offset(rng, 20, 0, 0, deta, dphi) for deta, dphi in
+                       ((5, 1), (1, 5), (-4, -4), (6, 0), (0, -6))])
+
+
+def case_saturation(case):
+    rng = case.rng
+    case.comment("jets at and above 16383.75 GeV, ranked by their full pt")
+    case.event([ev.particle(rng, 0xFFFF, 0, 0)])
+    case.event([ev.particle(rng, 0xFFFE, 0, 0), ev.particle(rng, 1, 0, 1)])
+    case.event([ev.particle(rng, 0xFFFF, 0, 0), ev.particle(rng, 1, 0, 1)])
+    case.event([ev.particle(rng, 0xFFFF, 0, 0), ev.particle(rng, 0xFFFF, 0, 1)])
+    words = []
+    for n in range(6):
+        words += [ev.particle(rng, 0xFFFF - n, -1500 + 500 * n, 0)]
+        words += [ev.particle(rng, 0x8000 * (n % 3) + 1, -1500 + 500 * n, 4)] * (n + 1)
+    case.event(words)
+    words = []
+    for n in range(8):
+        words += [ev.particle(rng, 0xF000 + n, -1800 + 450 * n, -500),
+                  ev.particle(rng, 0x1000 * (n % 4), -1800 + 450 * n, -497)]
+    case.event([w for w in words if w & 0xFFFF])
+    for _ in range(3):
+        case.event(ev.jet_particles(rng, float(rng.uniform(16000, 20000)), 0, 0, count=6)
+                   + ev.jet_particles(rng, float(rng.uniform(12000, 17000)), 900, 600, count=8))
+
+
+def case_radius(case):
+    for radius in (0.1, 1.0):
+        case.configure(cone_r2=cone_r2_of(radius))
+        case.comment("R %.1f" % radius)
+        for n in range(6):
+            stream_event(case, physics_words(case, 140 if n % 2 else 60))
+    case.configure(cone_r2=191)
+    for n in range(3):
+        stream_event(case, physics_words(case, 200))
+
+
+def case_full_rate(case):
+    rng = case.rng
+    for _ in range(30):
+        case.event(full_event(rng, case.jets, case.candidates // case.jets))
+
+
+def case_pileup(pileup):
+    def build(case):
+        rng = case.rng
+        for n in range(24):
+            kind = n % 8
+            idle = int(rng.choice([0, 0, 0, 3, 20, 150]))
+            words = physics_words(case, pileup)
+            if kind == 1:
+                stream_event(case, ev.sprinkle(rng, words, ev.null_words(rng, 7)), idle)
+            elif kind == 2:
+                stream_event(case, ev.sprinkle(rng, words, ev.edge_particles(rng)), idle)
+            elif kind == 3:
+                beats = ev.overlong_beats(rng, words[:min(len(words), 100)],
+                                          int(rng.integers(1, 5)))
+                case.event(beats, idle, beats=True)
+            elif kind == 5:
+                while len(words) < ev.WINDOW_WORDS:
+                    words += physics_words(case, pileup)
+                stream_event(case, words[:ev.WINDOW_WORDS], idle)
+            elif kind == 7:
+                random_retune(case)
+                stream_event(case, words, idle)
+            else:
+                stream_event(case, words, idle)
+    return build
+
+
+def case_mixed(case):
+    rng = case.rng
+    candidates = case.candidates
+    for n in range(40):
+        kind = n % 10 if n < 20 else int(rng.integers(0, 10))
+        idle = int(rng.choice([0, 0, 1, 7, 40, 150]))
+        if kind == 0:
+            words = ev.uniform_particles(rng, int(rng.integers(0, candidates + 1)))
+            case.event(ev.pack(words, rng, gap_percent=20, max_gap=3), idle, beats=True)
+        elif kind == 1:
+            words = ev.uniform_particles(rng, candidates + int(rng.integers(1, 30)))
+            case.event(ev.sprinkle(rng, words, ev.null_words(rng, 5)), idle)
+        elif kind == 2:
+            words = ev.uniform_particles(rng, int(rng.integers(5, 80)))
+            case.event(ev.overlong_beats(rng, words, int(rng.integers(1, 6))), idle, beats=True)
+        elif kind == 3:
+            case.event([], idle)
+        elif kind == 4:
+            case.event(ev.null_words(rng, int(rng.integers(1, 9))), idle)
+        elif kind == 5:
+            words = ev.sprinkle(rng, ev.edge_particles(rng), ev.illegal_phi_words(rng, 3))
+            stream_event(case, words, idle)
+        elif kind == 6:
+            random_retune(case, wide=True)
+            words = ev.sprinkle(rng, physics_words(case, 140), ev.edge_particles(rng))
+            stream_event(case, words, idle)
+        elif kind == 7:
+            words = ev.uniform_particles(rng, candidates + 10) + ev.null_words(rng, 6)
+            order = rng.permutation(len(words))
+            case.event(ev.overlong_beats(rng, [words[i] for i in order], 2), idle, beats=True)
+        elif kind == 8:
+            random_retune(case)
+            stream_event(case, physics_words(case, 200), idle)
+        else:
+            words = full_event(rng, int(rng.integers(1, case.jets + 6)), int(rng.integers(1, 6)))
+            stream_event(case, ev.sprinkle(rng, words, ev.null_words(rng, 4)), idle)
+
+
+def case_cfg_last_beat(case):
+    changes = [{"cone_r2": 525}, {"seed_pt": 200}, {"constituent_pt": 12},
+               {"cone_r2": 52525, "seed_pt": 8}, {"constituent_pt": 0, "seed_pt": 1},
+               {"cone_r2": 0x1FFFF}, {"seed_pt": 40, "constituent_pt": 40}, {"cone_r2": 8404}]
+    for n in range(16):
+        case.event(physics_words(case, 140), idle=0)
+        if n % 2 == 0:
+            case.configure(**changes[(n // 2) % len(changes)])
+    case.drain()
+    case.read(ADDR_APPLY_EVENT)
+    case.read(ADDR_CONE_R2)
+    case.read(ADDR_STATUS)
+
+
+def case_regs(case):
+    rng = case.rng
+    case.comment("reset values")
+    for address in range(0x000, 0x01C, 4):
+        case.read(address)
+    for address in COUNTERS.values():
+        case.read(address, allow_drop_dependent=True)
+    case.read(ADDR_SNAPSHOT_SEQ)
+
+    case.comment("addresses not listed, and not a multiple of 4")
+    for address in (0x01C, 0x020, 0x040, 0x0FC, 0x140, 0x144, 0x200, 0x400, 0x800, 0xFFC):
+        case.read(address)
+        case.write(address, 0xFFFFFFFF, 1)
+    for address in (0x001, 0x002, 0x003, 0x006, 0x011, 0x016, 0x01A, 0x101, 0x119, 0x13E):
+        case.read(address)
+        case.write(address, 0x3, 1)
+    case.comment("read-only registers and the write-only CONTROL")
+    case.read(ADDR_CONTROL)
+    for address in (ADDR_ID, ADDR_STATUS, ADDR_APPLY_EVENT, ADDR_SNAPSHOT_SEQ) + tuple(
+            COUNTERS.values()):
+        case.write(address, 0x1, 1)
+    case.comment("CONE_R2 and SEED_PT with their fields zero")
+    for value in (0, 0x20000, 0xFFFE0000):
+        case.write(ADDR_CONE_R2, value, 1)
+    case.read(ADDR_CONE_R2)
+    for value in (0, 0x10000, 0xFFFF0000):
+        case.write(ADDR_SEED_PT, value, 1)
+    case.read(ADDR_SEED_PT)
+
+    case.comment("staged read back, with bits outside the fields set")
+    for address in STAGED:
+        value = int(rng.integers(0, 1 << 32)) | 1
+        case.write(address, value, 0)
+        case.read(address)
+    for address in STAGED:
+        case.write(address, 0xFFFFFFFF, 0)
+        case.read(address)
+    case.write(ADDR_CONSTITUENT_PT, 0, 0)
+    case.read(ADDR_CONSTITUENT_PT)
+    case.write(ADDR_CONE_R2, 0x20001, 0)
+    case.read(ADDR_CONE_R2)
+    case.write(ADDR_SEED_PT, 0x10001, 0)
+    case.read(ADDR_SEED_PT)
+
+    case.comment("a sane configuration, then a pending apply refuses staged writes")
+    case.configure(cone_r2=cone_r2_of(0.7), seed_pt=48, constituent_pt=6)
+    case.read(ADDR_STATUS)
+    case.read(ADDR_APPLY_EVENT)
+    for address in STAGED:
+        case.write(address, 0x3, 1)
+    case.apply(1)
+    case.write(ADDR_CONTROL, APPLY | CLEAR | SNAPSHOT, 1)
+    case.read(ADDR_SNAPSHOT_SEQ)
+    case.write(ADDR_CONTROL, 0, 0)
+    case.write(ADDR_CONTROL, CLEAR, 0)
+    case.write(ADDR_CONTROL, 0xFFFFFFF8, 0)
+    case.read(ADDR_CONE_R2)
+    case.read(ADDR_STATUS)
+    for _ in range(3):
+        case.event(physics_words(case, 60))
+    case.read(ADDR_STATUS)
+    case.read(ADDR_APPLY_EVENT)
+    case.write(ADDR_SEED_PT, 30, 0)
+    case.apply()
+    case.event(physics_words(case, 60))
+    case.read(ADDR_APPLY_EVENT)
+    case.read(ADDR_SEED_PT)
+
+    case.comment("counters through a snapshot, a clear, and SNAPSHOT_SEQ")
+    case.drain()
+    case.snapshot()
+    for address in COUNTERS.values():
+        case.read(address, allow_drop_dependent=True)
+    case.read(ADDR_SNAPSHOT_SEQ)
+    case.write(ADDR_CONTROL, CLEAR, 0)
+    case.read(COUNTERS["EVENTS_IN"])
+    case.snapshot()
+    case.read(COUNTERS["EVENTS_IN"])
+    case.read(ADDR_SNAPSHOT_SEQ)
+    case.event(physics_words(case, 60))
+    case.drain()
+    case.snapshot(clear=True)
+    for address in COUNTERS.values():
+        case.read(address, allow_drop_dependent=True)
+    case.snapshot()
+    case.read(COUNTERS["PARTICLES_IN"])
+    case.read(ADDR_SNAPSHOT_SEQ)
+    case.read(ADDR_ID)
+
+
+def case_resets(case):
+    case.configure(cone_r2=cone_r2_of(0.6), seed_pt=32)
+    for _ in range(5):
+        case.event(physics_words(case, 60))
+    case.comment("core reset in the middle of an event")
+    case.partial_event(exact_particles(case, 60, pileup=60, cut=0))
+    case.reset_core(20)
+    for _ in range(4):
+        case.event(physics_words(case, 60))
+    for address in (ADDR_CONE_R2, ADDR_SEED_PT, ADDR_APPLY_EVENT, ADDR_STATUS):
+        case.read(address)
+    case.configure(cone_r2=cone_r2_of(0.3), constituent_pt=8)
+    case.read(ADDR_CONE_R2)
+    for _ in range(3):
+        case.event(physics_words(case, 140))
+    case.comment("APB reset while events stream")
+    case.read(ADDR_ID)
+    case.event(physics_words(case, 140))
+    case.reset_apb(10)
+    case.read(ADDR_ID)
+    case.read(ADDR_CONE_R2)
+    case.configure(seed_pt=60)
+    for _ in range(4):
+        case.event(physics_words(case, 140))
+    case.drain()
+    case.read(ADDR_APPLY_EVENT)
+    case.read(ADDR_SEED_PT)
+    case.snapshot()
+    case.read(COUNTERS["EVENTS_IN"])
+    case.comment("core reset after the traffic has left")
+    case.reset_core(8)
+    case.read(ADDR_SEED_PT)
+    case.read(COUNTERS["EVENTS_IN"])
+    case.event(physics_words(case, 60))
+    case.event(physics_words(case, 60))
+
+
+def case_resets_both(case):
+    case.configure(cone_r2=cone_r2_of(0.8), seed_pt=24, constituent_pt=2)
+    for _ in range(5):
+        case.event(physics_words(case, 60))
+    case.comment("both resets in the middle of an event")
+    case.partial_event(exact_particles(case, 60, pileup=60, cut=0))
+    case.reset_core(20, with_apb=True)
+    case.comment("configuration and counters at their reset values")
+    for address in (ADDR_CONE_R2, ADDR_SEED_PT, ADDR_CONSTITUENT_PT, ADDR_STATUS,
+                    ADDR_APPLY_EVENT, ADDR_SNAPSHOT_SEQ, COUNTERS["EVENTS_IN"]):
+        case.read(address)
+    for _ in range(4):
+        case.event(physics_words(case, 140))
+    case.configure(cone_r2=cone_r2_of(0.2))
+    for _ in range(3):
+        case.event(physics_words(case, 140))
+    case.drain()
+    case.snapshot()
+    case.read(COUNTERS["EVENTS_IN"])
+    case.read(COUNTERS["PARTICLES_IN"])
+    case.comment("both resets after the traffic has left")
+    case.reset_core(6, with_apb=True)
+    case.read(ADDR_CONE_R2)
+    case.read(ADDR_SNAPSHOT_SEQ)
+    case.event(physics_words(case, 60))
+    case.event(physics_words(case, 60))
+
+
+def counter_traffic(case, count):
+    """physics, truncated, overlong, null and many-seed events"""
+    rng = case.rng
+    for _ in range(count):
+        kind = int(rng.integers(0, 6))
+        idle = int(rng.choice([0, 0, 0, 2, 30]))
+        if kind == 0:
+            case.event(physics_words(case, 200), idle)
+        elif kind == 1:
+            words = ev.uniform_particles(rng, case.candidates + int(rng.integers(1, 20)))
+            case.event(ev.sprinkle(rng, words, ev.null_words(rng, 4)), idle)
+        elif kind == 2:
+            words = ev.uniform_particles(rng, int(rng.integers(5, 80)))
+            beats = ev.overlong_beats(rng, words, int(rng.integers(2, 6)))
+            case.event(beats, idle, beats=True)
+        elif kind == 3:
+            case.event(ev.null_words(rng, 6), idle)
+        elif kind == 4:
+            case.event(isolated_jets(rng, case.jets + int(rng.integers(1, 6)), per_jet=2), idle)
+        else:
+            case.event(physics_words(case, 60), idle)
+
+
+def case_snapshot(case):
+    rng = case.rng
+
+    def traffic(count):
+        counter_traffic(case, count)
+
+    # four events or more between counter records leave the host time to read
+    def counters(mode):
+        case.counters_in_traffic(mode, int(rng.integers(0, 200)))
+
+    case.comment("counter registers read zero until the first snapshot")
+    case.read(ADDR_SNAPSHOT_SEQ)
+    traffic(4)
+    counters("hold")
+    for _ in range(8):
+        traffic(int(rng.integers(4, 6)))
+        counters("snap")
+    traffic(4)
+    counters("hold")
+
+    case.comment("exact values once drained, and a refused write snapshots nothing")
+    case.drain()
+    case.snapshot()
+    for name in COUNTERS:
+        if name not in DROP_DEPENDENT:
+            case.read(COUNTERS[name])
+    case.read(ADDR_SNAPSHOT_SEQ)
+    traffic(1)
+    case.drain()
+    case.write(ADDR_SEED_PT, 24)
+    case.apply()
+    case.write(ADDR_CONTROL, APPLY | CLEAR | SNAPSHOT, expect_err=1)
+    case.read(COUNTERS["EVENTS_IN"])
+    case.read(COUNTERS["PARTICLES_IN"])
+    case.read(ADDR_SNAPSHOT_SEQ)
+
+    case.comment("clear with snapshot, and clear alone, in traffic")
+    for _ in range(3):
+        traffic(int(rng.integers(4, 6)))
+        counters("snap")
+    traffic(4)
+    counters("clear")
+    for _ in range(3):
+        traffic(int(rng.integers(4, 6)))
+        counters("snap")
+    traffic(4)
+    counters("zero")
+    traffic(4)
+    counters("hold")
+    for _ in range(3):
+        traffic(int(rng.integers(4, 6)))
+        counters("snap")
+
+    case.comment("snapshots and clears at the retire edge of the event before them")
+    traffic(4)
+    for mode, idle in (("snap", 177), ("snap", 181), ("clear", 182), ("snap", 185),
+                       ("zero", 180), ("snap", 183)):
+        traffic(1)
+        case.counters_in_traffic(mode, idle)
+        traffic(4)
+
+    case.comment("snapshots and clears among the discarded beats of long events")
+    for mode, idle in (("snap", 90), ("clear", 96), ("snap", 100), ("zero", 93), ("snap", 88)):
+        words = ev.uniform_particles(rng, 60)
+        case.event(ev.overlong_beats(rng, words, 12), beats=True)
+        case.counters_in_traffic(mode, idle)
+        traffic(4)
+
+
+def case_snapshot_reset(case):
+    rng = case.rng
+
+    def idle():
+        return int(rng.integers(0, 200))
+
+    case.comment("a core reset returns SNAPSHOT_SEQ and the counter registers to zero")
+    counter_traffic(case, 3)
+    case.counters_in_traffic("snap", idle())
+    counter_traffic(case, 4)
+    case.counters_in_traffic("clear", idle())
+    case.drain()
+    case.read(ADDR_SNAPSHOT_SEQ)
+    case.reset_core(8)
+    case.read(ADDR_SNAPSHOT_SEQ)
+    for address in COUNTERS.values():
+        case.read(address, allow_drop_dependent=True)
+
+    case.comment("an APB reset at each phase of a snapshot and clear write, in traffic")
+    counter_traffic(case, 4)
+    case.counters_in_traffic("snap", idle())
+    for phase in (0, 1, 2, 3, 4, 5, 6, 7, 8, 10, 13):
+        counter_traffic(case, int(rng.integers(3, 6)))
+        case.counters_in_traffic("clear", idle(), apb_reset=(phase, int(rng.integers(2, 7))))
+    counter_traffic(case, 4)
+    case.counters_in_traffic("snap", idle())
+    case.drain()
+    case.read(ADDR_SNAPSHOT_SEQ)
+
+
+def case_reduced(case):
+    rng = case.rng
+    candidates = case.candidates
+    case.comment("truncation at %d particles and %d jets" % (candidates, case.jets))
+    case.event(ev.uniform_particles(rng, candidates))
+    case.event(ev.uniform_particles(rng, candidates + 1, pt_range=(4, 2000)))
+    case.event(ev.sprinkle(rng, ev.uniform_particles(rng, 3 * candidates), ev.null_words(rng, 9)))
+    case.event(ev.overlong_beats(rng, ev.uniform_particles(rng, 2 * candidates), 3), beats=True)
+    case.comment("seeds left after %d jets" % case.jets)
+    case.event(isolated_jets(rng, case.jets, per_jet=candidates // case.jets))
+    case.event(isolated_jets(rng, case.jets + 1, per_jet=2))
+    case.event([ev.particle(rng, 0xFFFF, 0, 0)] * candidates)
+    for _ in range(30):
+        case.event(full_event(rng, case.jets, candidates // case.jets))
+    for n in range(12):
+        stream_event(case, physics_words(case, (60, 140, 200)[n % 3]), int(rng.choice([0, 0, 30])))
+        if n in (4, 8):
+            random_retune(case, wide=n == 8)
+
+
 CASES = [
     ("smoke", 1, case_smoke, {}),
+    ("empty", 2, case_empty, {}),
+    ("one_particle", 3, case_one_particle, {}),
+    ("thresholds", 4, case_thresholds, {}),
+    ("truncation", 5, case_truncation, {}),
+    ("equal_pt", 6, case_equal_pt, {}),
+    ("one_cone", 7, case_one_cone, {}),
+    ("phi_wrap", 8, case_phi_wrap, {}),
+    ("eta_edges", 9, case_eta_edges, {}),
+    ("many_seeds", 10, case_many_seeds, {}),
+    ("cone_edge", 11, case_cone_edge, {}),
+    ("saturation", 12, case_saturation, {}),
+    ("radius", 13, case_radius, {}),
+    ("full_rate", 14, case_full_rate, {}),
+    ("pu60", 60, case_pileup(60), {}),
+    ("pu140", 140, case_pileup(140), {}),
+    ("pu200", 200, case_pileup(200), {}),
+    ("mixed", 15, case_mixed, {}),
+    ("cfg_last_beat", 16, case_cfg_last_beat, {}),
+    ("regs", 17, case_regs, {}),
+    ("resets", 18, case_resets, {}),
+    ("resets_both", 19, case_resets_both, {}),
+    ("snapshot", 20, case_snapshot, {}),
+    ("snapshot_reset", 21, case_snapshot_reset, {}),
+    ("reduced", 22, case_reduced, {"candidates": 32, "jets": 4}),
 ]
 
 
