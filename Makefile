@@ -155,10 +155,15 @@ pvf-cases:
 pvf-accuracy:
 	python3 dv/model/lpw_pvf_accuracy.py
 
-# the seeded-cone jet finder's replay cases
-.PHONY: jet-cases
+# the seeded-cone jet finder's replay cases, and its accuracy and efficiency on the model, and
+# on the RTL's output where JET_ACCURACY_SIM gives the testbench command
+.PHONY: jet-cases jet-accuracy
 jet-cases:
 	python3 dv/model/lpw_jet_cases.py
+
+jet-accuracy:
+	python3 dv/model/lpw_jet_accuracy.py --jobs $(JOBS) $(if $(JET_ACCURACY_SIM),--replay $(BUILD)/jet-accuracy \
+	  --simulator '$(JET_ACCURACY_SIM)')
 
 # release checks on the layout build, outside CI
 .PHONY: equiv netlist-test netlist-reset
