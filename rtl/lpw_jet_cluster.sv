@@ -31,8 +31,10 @@ module lpw_jet_cluster
   localparam int unsigned CountStep = LoopStages * MaxJets;
   localparam int unsigned LastStep = CountStep + 1;
   localparam int unsigned StepWidth = $clog2(LastStep + 1);
-  localparam int unsigned DetaSqWidth = 2 * DetaWidth - 2;
+  localparam int unsigned DistanceWidth = 9;
+  localparam int unsigned DetaSqWidth = 2 * DistanceWidth;
   localparam int unsigned DphiSqWidth = 2 * DphiWidth - 2;
+  localparam int unsigned ConeDr2Width = DphiSqWidth + 1;
   localparam int unsigned RawPhiWidth = PhiWidth + 1;
   localparam logic signed [RawPhiWidth-1:0] HalfTurn = RawPhiWidth'(PhiHalfTurn);
   localparam logic signed [RawPhiWidth-1:0] FullTurn = RawPhiWidth'(PhiTurn);
@@ -144,15 +146,26 @@ module lpw_jet_cluster
   end
 
   // stage 2: differences and phi wrap
-  logic [CANDIDATES-1:0][DetaWidth-1:0] deta;
+  // An eta distance of 363 or more puts a lane outside the largest cone
+  // (cone_r2 below 2^17), so the distance saturates at 511 and its square
+  // needs nine bits.
+  logic [CANDIDATES-1:0][DistanceWidth-1:0] eta_distance;
   logic [CANDIDATES-1:0][DphiWidth-1:0] dphi;
   logic [CANDIDATES-1:0] lane_up;
   logic [CANDIDATES-1:0] lane_down;
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < CANDIDATES; i++) begin
+      logic signed [DetaWidth-1:0] ahead;
+      logic signed [DetaWidth-1:0] behind;
+      logic [DetaWidth-1:0] distance;
       logic signed [RawPhiWidth-1:0] raw;
-      deta[i] <= DetaWidth'(store[i].particle.eta) - DetaWidth'(pick_eta);
+
+      ahead = DetaWidth'(store[i].particle.eta) - DetaWidth'(pick_eta);
+      behind = DetaWidth'(pick_eta) - DetaWidth'(store[i].particle.eta);
+      distance = ahead < 0 ? behind : ahead;
+      eta_distance[i] <= distance >> DistanceWidth != '0 ? '1 : DistanceWidth'(distance);
+
       raw = RawPhiWidth'(store[i].particle.phi) - RawPhiWidth'(pick_phi);
       lane_down[i] <= raw >= HalfTurn;
       lane_up[i]   <= raw < -HalfTurn;
@@ -172,7 +185,7 @@ module lpw_jet_cluster
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < CANDIDATES; i++) begin
-      deta_sq[i] <= DetaSqWidth'($signed(deta[i]) * $signed(deta[i]));
+      deta_sq[i] <= eta_distance[i] * eta_distance[i];
       dphi_sq[i] <= DphiSqWidth'($signed(dphi[i]) * $signed(dphi[i]));
     end
   end
@@ -180,9 +193,9 @@ module lpw_jet_cluster
   // stage 4: cone test
   always_comb begin
     for (int i = 0; i < CANDIDATES; i++) begin
-      logic [Dr2Width-1:0] dr2;
-      dr2 = Dr2Width'(deta_sq[i]) + Dr2Width'(dphi_sq[i]);
-      cone_hit[i] = unused[i] && pick_found && dr2 <= Dr2Width'(cone_r2);
+      logic [ConeDr2Width-1:0] dr2;
+      dr2 = ConeDr2Width'(deta_sq[i]) + ConeDr2Width'(dphi_sq[i]);
+      cone_hit[i] = unused[i] && pick_found && dr2 <= ConeDr2Width'(cone_r2);
     end
   end
 
