@@ -62,9 +62,8 @@ class Sweep:
 
 
 def model_jets(done, sweep=None, label=""):
-    """word fields and float64 answer of every found jet, in rank order
-
-    With a sweep, also notes every mean offset that leaves the range of its jet's offsets."""
+    """word fields and float64 answer of every found jet in rank order, and in the sweep any
+    mean offset that leaves the range of its jet's offsets"""
     jets = []
     for jet in done["ranked"]:
         fields = split_jet_word(jet["axis"]["word"])
@@ -123,10 +122,8 @@ def sweep_model(events):
 
 
 def stress_jet(rng, cone_r2):
-    """one jet of 1 to 128 particles inside the cone of its seed, pt over the full range
-
-    Half the jets keep their particles on one side of the seed, so the mean offset reaches
-    far towards the cone's edge."""
+    """one jet of 1 to 128 particles inside the cone of its seed, pt over the full range, half
+    of them on one side of the seed so that the mean offset reaches towards the cone's edge"""
     reach = int(cone_r2 ** 0.5)
     count = int(rng.integers(1, 129))
     seed_eta = int(rng.integers(-2048 + reach, 2048 - reach))

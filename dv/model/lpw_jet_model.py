@@ -294,11 +294,8 @@ def output_beats(words, tuser):
 
 
 def egress(starts, beats, ready, limit=1000000):
-    """claims and output handshakes of events whose cycle 0 falls at the given clk cycles
-
-    ready(cycle) tells whether the consumer is ready in that cycle. Returns one entry an
-    event: None when the event is dropped at its claim, else the cycles of its beats'
-    handshakes."""
+    """handshake cycles of every event's beats for a consumer ready where ready(cycle) holds,
+    with None for an event dropped at its claim, given the clk cycle of each event's cycle 0"""
     order = sorted(range(len(starts)), key=lambda i: starts[i])
     claims = deque((starts[i] + TIME_CLAIM, i) for i in order)
     result = [None] * len(starts)
