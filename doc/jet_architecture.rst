@@ -163,12 +163,137 @@ their entry is invalid.
 Cluster
 -------
 
-Cluster section.
+The cluster (``lpw_jet_cluster``) holds the kept particles of one event and
+runs the cone loop over them. At the swap (the edge ending 90) it loads the
+sorter's ``list`` into its store, takes ``cone_r2`` from the event's context
+and sets two bits for every slot: unused, which is the slot's valid bit, and
+seed, which is set when the slot is valid and its pt is at least ``seed_pt``.
+The store and the seed bits then hold until the next swap, 176 at the
+earliest, and the sums read the store through ``store``.
+
+A step counter started by the swap runs the loop. Jet k occupies cycles
+91 + 4k to 94 + 4k, and all ``JETS`` iterations run for every event, found or
+not. Every lane of the ``CANDIDATES`` lanes works on its own slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - stage
+     - edge ending
+     - holds
+   * - select
+     - 91 + 4k
+     - The seed: its eta and phi and whether it is found. The first unused
+       slot is found with a parallel prefix OR over the unused bits (one OR
+       level for each power of two up to ``CANDIDATES``), and its eta, phi
+       and seed bit are taken with a one-hot AND-OR select. ``found`` is the
+       seed bit of that slot, and it is zero when no slot is unused.
+   * - delta
+     - 92 + 4k
+     - For each lane the eta distance to the seed and the wrapped dphi with
+       its direction (up when raw < -720, down when raw >= 720).
+   * - square
+     - 93 + 4k
+     - For each lane the square of the eta distance and of dphi.
+   * - compare
+     - 94 + 4k
+     - The masks of jet k. A lane is in the cone when its slot is unused,
+       the seed is found and the sum of the squares is at most ``cone_r2``.
+       The unused bits of the lanes in the cone are cleared at the same edge.
+       ``in_cone``, ``wrap_up`` and ``wrap_down`` (both limited to the lanes
+       in the cone) and ``seed`` (found, jet index, eta, phi) are
+       registered.
+
+The eta distance is formed from both differences at once, so that its
+magnitude is a select, and it saturates at 511. A lane with a distance of
+363 or more is outside every cone that the 17-bit ``cone_r2`` can describe,
+and 511 squared is too, so the saturation never changes a decision and the
+square needs only a 9 by 9 multiply. dphi stays in [-720, 719] for any phi,
+legal or not, and is squared as an 11-bit signed value.
+
+The seed registers are written only in the select stage and hold for the
+whole iteration. The delta and square registers are written every cycle, so
+they hold the values of the current seed from the edge ending 92 + 4k and
+93 + 4k on, and the compare stage reads them in cycle 94 + 4k. For a seed
+that is not found no lane is in the cone, no unused bit changes, and the
+seed's eta and phi read zero.
+
+After the loop the unused bits stay unchanged until the next swap. The
+cluster forms the event counts at the same steps for every ``JETS``: at the
+edge ending 155 it registers ``seeds_left`` (some unused slot has its seed
+bit set) and the number of valid slots that are no longer unused in four
+groups of ``CANDIDATES`` / 4, and at the edge ending 156 it adds the groups
+into ``clustered``.
+
+The step counter, the unused bits, ``mask_valid``, ``counts_valid`` and the
+counts are reset. The store, the seed bits, the lane registers, the masks and
+``seed`` are not, and are read only under a strobe.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - output
+     - valid in cycle
+   * - ``store``
+     - 91 to the next swap
+   * - ``mask_valid``
+     - 95 + 4k, one cycle for each jet
+   * - ``seed``, ``in_cone``, ``wrap_up``, ``wrap_down``
+     - 95 + 4k to 98 + 4k, and those of the last jet until the next
+       event's 94
+   * - ``counts_valid``
+     - 157, for one cycle
+   * - ``seeds_left``, ``clustered``
+     - 157 to the next event's 156
 
 Sums
 ----
 
-Sums section.
+The sums (``lpw_jet_sums``) reduce the members of one jet to its sums, one jet
+every four cycles. ``mask_valid`` in cycle 95 + 4k starts jet k, and group g
+of its four groups (slots g x ``CANDIDATES`` / 4 onwards) is read in cycle
+95 + 4k + g, while the cluster holds the jet's masks and seed. Builds with
+fewer candidates pad their groups to 32 lanes with zeros, so that the sums
+leave at the same cycle for every ``CANDIDATES``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - stage
+     - edge ending
+     - holds
+   * - lanes
+     - 95 + 4k + g
+     - For each lane of the group: pt, ``pt_eta`` and ``pt_phi`` when the
+       slot is in the cone, pt when it wrapped up, pt when it wrapped down,
+       and the member bit. Every other value is zero.
+   * - quads
+     - 96 + 4k + g
+     - Eight sums of four lanes each.
+   * - pairs
+     - 97 + 4k + g
+     - Two sums of four quads each.
+   * - total
+     - 98 + 4k + g
+     - The running total of the jet plus both pairs. On the jet's last group
+       the total and the seed are also registered as ``sums``.
+
+Every group carries a valid bit, a first-group marker, a last-group marker
+and a copy of the seed (found, jet index, eta and phi) through the stages
+beside its data. The running total restarts on the first-group marker, not on
+the next mask, so the first group of jet k + 1, which enters the lanes stage
+in the cycle after the last group of jet k, never meets the sums of jet k.
+
+The sums of jet k are registered at the edge ending 101 + 4k. ``sums_valid``
+is high in cycle 102 + 4k (102 for jet 0 and 162 for jet 15), and ``sums``
+holds until the next ``sums_valid``. No sum can overflow its field (23 bits
+for S, U and D, 35 for E, 34 for F, 8 for the count). A jet that is not found
+leaves with its index, ``found`` zero and every other field zero. The group
+sequence, the markers and ``sums_valid`` are reset, and the data registers
+are not.
 
 Axis
 ----
