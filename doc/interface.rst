@@ -504,6 +504,10 @@ also increments ``SNAPSHOT_SEQ``, so software can tell after an APB reset
 whether its write was performed. The counter registers and ``SNAPSHOT_SEQ``
 read as zero after a core reset until the first snapshot.
 
+``SNAPSHOT_SEQ`` is not one of the 32-bit counters. It is a 16-bit number that
+counts the snapshots since the core reset, the one that loaded the counter
+registers included, wraps from 65535 to 0, and is not changed by a clear.
+
 ``CONTROL.clear`` restarts every counter at the edge at which the core
 performs the write: from that edge each counter holds only the increments made
 at that edge and later. The counter registers are not changed by a clear. A

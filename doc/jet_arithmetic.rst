@@ -126,8 +126,8 @@ The jet word:
 ``d_eta`` lies between the smallest and the largest ``deta`` of the jet's
 particles (the argument is under Accuracy), so ``eta`` lies between the
 smallest and the largest ``eta`` of the jet and never leaves 12 bits, and
-``v`` lies in [-1386, 1385], so one step of the wrap brings ``phi`` into 11
-bits. With a legal seed phi, ``phi`` lies in [-720, 719].
+``v`` lies in [-1386, 1385], so one step of the wrap brings ``phi`` into
+[-720, 719] for any seed phi, legal or not.
 
 Rank
 ----
@@ -151,7 +151,7 @@ and ``count``. It computes the weighted means in float64:
 
 The targets are ``|eta - eta_float| <= 1`` and ``|w(phi - phi_float)| <= 1``,
 where ``w`` wraps a difference into [-720, 720), for every found jet and every
-``cone_r2`` from R = 0.1 to R = 1.0 (191 to 52525). Jet pt and count are
+``cone_r2`` from R = 0.1 to R = 1.0 (525 to 52525). Jet pt and count are
 exact.
 
 The table's relative error is at most 2^-10 from the interval and 2^-16 from

@@ -209,8 +209,7 @@ Output events leave in the order of their sequence numbers.
      - Jet eta, two's complement, pi/720 a unit.
    * - 38:28
      - ``phi``
-     - Jet phi, two's complement, pi/720 a unit, in [-720, 719] whenever the
-       seed's phi is legal.
+     - Jet phi, two's complement, pi/720 a unit, in [-720, 719].
    * - 46:39
      - ``count``
      - Particles in the jet, 1 to ``CANDIDATES``.
@@ -254,9 +253,9 @@ Latency and rate
 
 The first beat of an event is presented with ``m_axis_tvalid`` exactly 182
 cycles after the event's cycle 0, when the previous events have left and the
-consumer is ready. If the previous event's last beat is accepted in cycle 181
-of this event's timeline or later, the first beat is presented in the cycle
-after it, so events leave back to back. The figure is the same for every
+consumer is ready. If the last beat of the preceding sent event is accepted in
+cycle 181 of this event's timeline or later, the first beat is presented in
+the cycle after it, so events leave back to back. The figure is the same for every
 occupancy, configuration and parameter value. Each later beat of the event
 follows on the next cycle while the consumer is ready. The block accepts a new
 event every 86 cycles without drops while the consumer is ready.
@@ -381,9 +380,13 @@ modulo 2^32. Software reads the counters through a snapshot. Writing 1 to
 ``CONTROL.snapshot`` copies every counter into its counter register at one
 ``clk`` edge, the edge at which the core performs the write, and the counter
 registers hold those values until the next snapshot. The copy holds every
-increment made before that edge and none made at it or later. Every snapshot
-also increments ``SNAPSHOT_SEQ``. The counter registers and ``SNAPSHOT_SEQ``
-read as zero after a core reset until the first snapshot.
+increment made before that edge and none made at it or later. The counter
+registers read as zero after a core reset until the first snapshot.
+
+``SNAPSHOT_SEQ`` is not a counter. It is a 16-bit number that increments at
+every snapshot edge and wraps from 65535 to 0, so it reads the number of
+snapshots since the core reset, the one that loaded the counter registers
+included. A clear does not change it.
 
 ``CONTROL.clear`` restarts every counter at the edge at which the core
 performs the write: from that edge each counter holds only the increments made
