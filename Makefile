@@ -36,16 +36,18 @@ ci-tools:
 
 # modules that both blocks use
 SHARED_MODULES = $(addprefix rtl/,lpw_apb_bridge.sv lpw_apb_core.sv lpw_apb_port.sv lpw_counter.sv \
-  lpw_egress_bank.sv lpw_event_framer.sv lpw_reset_sync.sv lpw_sync.sv)
+  lpw_egress_bank.sv lpw_event_framer.sv lpw_reset_sync.sv lpw_slot_claim.sv lpw_sync.sv)
 
 # packages first, the base package ahead of those that import it, and the top last
 PVF_FILES = $(sort $(wildcard rtl/lpw_pvf_*.sv))
 PVF_PACKAGES = rtl/lpw_pvf_pkg.sv $(filter-out rtl/lpw_pvf_pkg.sv,$(filter %_pkg.sv,$(PVF_FILES)))
 PVF_MODULES = $(SHARED_MODULES) \
   $(filter-out $(PVF_PACKAGES) rtl/lpw_pvf_top.sv,$(PVF_FILES)) rtl/lpw_pvf_top.sv
+# the jet finder's own files stay out of the other blocks' lists
+JET_FILES = $(sort $(wildcard rtl/lpw_jet_*.sv))
 RTL_PACKAGES = rtl/lpw_pkg.sv \
-  $(filter-out rtl/lpw_pkg.sv $(PVF_FILES),$(sort $(wildcard rtl/lpw_*_pkg.sv)))
-RTL_MODULES = $(filter-out $(RTL_PACKAGES) $(PVF_FILES) rtl/lpw_top.sv,$(sort $(wildcard rtl/lpw_*.sv))) \
+  $(filter-out rtl/lpw_pkg.sv $(PVF_FILES) $(JET_FILES),$(sort $(wildcard rtl/lpw_*_pkg.sv)))
+RTL_MODULES = $(filter-out $(RTL_PACKAGES) $(PVF_FILES) $(JET_FILES) rtl/lpw_top.sv,$(sort $(wildcard rtl/lpw_*.sv))) \
   rtl/lpw_top.sv
 
 # every RTL and testbench file, checked against the formatter and rewritten by make format

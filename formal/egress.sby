@@ -19,10 +19,10 @@ track8: abc bmc3
 track16: abc bmc3
 
 [script]
-control8: read_slang -DSYNTHESIS -DFORMAL --empty-blackboxes -G LANES=8 -G TRACK=0 --top lpw_egress_formal lpw_pkg.sv lpw_egress_bank.sv lpw_egress.sv lpw_egress_props.sv lpw_egress_track.sv lpw_egress_formal.sv lpw_formal_lib.v
-control16: read_slang -DSYNTHESIS -DFORMAL --empty-blackboxes -G LANES=16 -G TRACK=0 --top lpw_egress_formal lpw_pkg.sv lpw_egress_bank.sv lpw_egress.sv lpw_egress_props.sv lpw_egress_track.sv lpw_egress_formal.sv lpw_formal_lib.v
-track8: read_slang -DSYNTHESIS -DFORMAL --empty-blackboxes -G LANES=8 --top lpw_egress_formal lpw_pkg.sv lpw_egress_bank.sv lpw_egress.sv lpw_egress_props.sv lpw_egress_track.sv lpw_egress_formal.sv lpw_formal_lib.v
-track16: read_slang -DSYNTHESIS -DFORMAL --empty-blackboxes -G LANES=16 --top lpw_egress_formal lpw_pkg.sv lpw_egress_bank.sv lpw_egress.sv lpw_egress_props.sv lpw_egress_track.sv lpw_egress_formal.sv lpw_formal_lib.v
+control8: read_slang -DSYNTHESIS -DFORMAL --empty-blackboxes -G LANES=8 -G TRACK=0 --top lpw_egress_formal lpw_pkg.sv lpw_egress_bank.sv lpw_slot_claim.sv lpw_egress.sv lpw_egress_props.sv lpw_egress_track.sv lpw_egress_formal.sv lpw_formal_lib.v
+control16: read_slang -DSYNTHESIS -DFORMAL --empty-blackboxes -G LANES=16 -G TRACK=0 --top lpw_egress_formal lpw_pkg.sv lpw_egress_bank.sv lpw_slot_claim.sv lpw_egress.sv lpw_egress_props.sv lpw_egress_track.sv lpw_egress_formal.sv lpw_formal_lib.v
+track8: read_slang -DSYNTHESIS -DFORMAL --empty-blackboxes -G LANES=8 --top lpw_egress_formal lpw_pkg.sv lpw_egress_bank.sv lpw_slot_claim.sv lpw_egress.sv lpw_egress_props.sv lpw_egress_track.sv lpw_egress_formal.sv lpw_formal_lib.v
+track16: read_slang -DSYNTHESIS -DFORMAL --empty-blackboxes -G LANES=16 --top lpw_egress_formal lpw_pkg.sv lpw_egress_bank.sv lpw_slot_claim.sv lpw_egress.sv lpw_egress_props.sv lpw_egress_track.sv lpw_egress_formal.sv lpw_formal_lib.v
 read_verilog -formal -overwrite -DFORMAL_LIB lpw_formal_lib.v
 hierarchy -top lpw_egress_formal
 prep -top lpw_egress_formal
@@ -33,6 +33,7 @@ opt -full
 [files]
 rtl/lpw_pkg.sv
 rtl/lpw_egress_bank.sv
+rtl/lpw_slot_claim.sv
 rtl/lpw_egress.sv
 formal/lpw_egress_props.sv
 formal/lpw_egress_track.sv

@@ -130,39 +130,35 @@ module lpw_egress
     end
   end
 
-  // claim, a slot released in this cycle can be claimed again at once
+  // claim
   assign release_slot = m_axis_tvalid && m_axis_tready && m_axis_tlast;
-  assign claim_ok = (occupancy < 2'd2) || release_slot;
 
+  lpw_slot_claim u_claim (
+      .clk(clk),
+      .rst_n(rst_n),
+      .claim(claim_valid),
+      .release_slot(release_slot),
+      .claim_ok(claim_ok),
+      .write_pointer(write_pointer),
+      .event_slot(event_slot),
+      .event_drop(event_drop),
+      .occupancy(occupancy)
+  );
+
+  // the read of a kept event opens at a fixed time after the claim
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      occupancy <= '0;
-      write_pointer <= 1'b0;
-      event_slot <= 1'b0;
-      event_drop <= 1'b1;
-      ready_run <= 1'b0;
-      ready_slot <= 1'b0;
+      ready_run   <= 1'b0;
+      ready_slot  <= 1'b0;
       ready_count <= '0;
-    end else begin
-      occupancy <= occupancy + 2'((claim_valid && claim_ok) ? 1 : 0) - 2'(release_slot ? 1 : 0);
-      if (claim_valid) begin
-        event_slot <= write_pointer;
-        event_drop <= !claim_ok;
-        if (claim_ok) begin
-          write_pointer <= !write_pointer;
-        end
-      end
-
-      // the read of a kept event opens at a fixed time after the claim
-      if (claim_valid && claim_ok) begin
-        ready_run   <= 1'b1;
-        ready_slot  <= write_pointer;
-        ready_count <= ReadyWidth'(1);
-      end else if (ready_run) begin
-        ready_count <= ready_count + 1'b1;
-        if (ready_count == ReadyWidth'(ReadyDelay)) begin
-          ready_run <= 1'b0;
-        end
+    end else if (claim_valid && claim_ok) begin
+      ready_run   <= 1'b1;
+      ready_slot  <= write_pointer;
+      ready_count <= ReadyWidth'(1);
+    end else if (ready_run) begin
+      ready_count <= ready_count + 1'b1;
+      if (ready_count == ReadyWidth'(ReadyDelay)) begin
+        ready_run <= 1'b0;
       end
     end
   end
@@ -406,9 +402,7 @@ module lpw_egress
       m_axis_tuser
   ));
 
-  // two slots at most, read in claim order
-  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= 2'd2);
-  assert property (@(posedge clk) disable iff (!rst_n) release_slot |-> occupancy != 2'd0);
+  // slots read in claim order
   assert property (@(posedge clk) disable iff (!rst_n)
       readable[read_pointer] |-> occupancy != 2'd0);
 

@@ -83,37 +83,33 @@ module lpw_pvf_egress
   logic [Slots-1:0][TrackCountWidth-1:0] slot_filled;
   logic [Slots-1:0][TrackCountWidth-1:0] slot_flagged;
 
-  // claim, a slot released in this cycle can be claimed again at once
+  // claim
   assign release_slot = m_axis_tvalid && m_axis_tready && m_axis_tlast;
-  assign claim_ok = (occupancy < 2'd2) || release_slot;
 
+  lpw_slot_claim u_claim (
+      .clk(clk),
+      .rst_n(rst_n),
+      .claim(claim),
+      .release_slot(release_slot),
+      .claim_ok(claim_ok),
+      .write_pointer(write_pointer),
+      .event_slot(event_slot),
+      .event_drop(event_drop),
+      .occupancy(occupancy)
+  );
+
+  // the read opens and the record leaves at fixed times after the claim
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      occupancy <= '0;
-      write_pointer <= 1'b0;
-      event_slot <= 1'b0;
-      event_drop <= 1'b1;
       timer_run <= 1'b0;
       timer <= '0;
-    end else begin
-      occupancy <= occupancy + 2'((claim && claim_ok) ? 1 : 0) - 2'(release_slot ? 1 : 0);
-      if (claim) begin
-        event_slot <= write_pointer;
-        event_drop <= !claim_ok;
-        if (claim_ok) begin
-          write_pointer <= !write_pointer;
-        end
-      end
-
-      // the read opens and the record leaves at fixed times after the claim
-      if (claim) begin
-        timer_run <= 1'b1;
-        timer <= TimerWidth'(1);
-      end else if (timer_run) begin
-        timer <= timer + 1'b1;
-        if (timer == TimerWidth'(TimerLast)) begin
-          timer_run <= 1'b0;
-        end
+    end else if (claim) begin
+      timer_run <= 1'b1;
+      timer <= TimerWidth'(1);
+    end else if (timer_run) begin
+      timer <= timer + 1'b1;
+      if (timer == TimerWidth'(TimerLast)) begin
+        timer_run <= 1'b0;
       end
     end
   end
@@ -357,9 +353,7 @@ module lpw_pvf_egress
       m_axis_tuser
   ));
 
-  // two slots at most, each claimed once per event and read in claim order
-  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= 2'd2);
-  assert property (@(posedge clk) disable iff (!rst_n) release_slot |-> occupancy != 2'd0);
+  // each slot claimed once per event and read in claim order
   assert property (@(posedge clk) disable iff (!rst_n)
       occupancy == 2'(slot_claimed[0]) + 2'(slot_claimed[1]));
   assert property (@(posedge clk) disable iff (!rst_n)
