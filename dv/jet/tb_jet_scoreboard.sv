@@ -1,0 +1,633 @@
+`timescale 1ns / 1ps
+
+module tb_jet_scoreboard
+  import tb_replay_pkg::*;
+  import tb_jet_pkg::*;
+#(
+    parameter int unsigned CANDIDATES = 128,
+    parameter int unsigned JETS = 16
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         s_tvalid,
+    input logic         s_tready,
+    input logic [127:0] s_tdata,
+    input logic         s_tlast,
+    input logic         m_tvalid,
+    input logic         m_tready,
+    input logic [127:0] m_tdata,
+    input logic         m_tlast,
+    input logic [ 18:0] m_tuser
+);
+
+  localparam int SettleCycles = 16;
+  localparam int DrainQuiet = 300;
+  localparam int DrainTimeout = 200000;
+  localparam int NearCycles = 16;
+  localparam int EventBeats = JETS / 2;
+
+  typedef enum int {
+    InWaitFirst,
+    InOpen,
+    InDiscard
+  } in_state_e;
+
+  // what the testbench saw of one accepted event
+  typedef struct {
+    int event_index;
+    longint t0;
+    int first_particle;
+    int particles;
+    bit overlong;
+    bit have_record;
+    bit dropped;
+  } event_t;
+
+  longint edge_count;
+  bit started;
+  bit in_reset;
+  longint release_edge;
+  bit settled;
+  bit always_ready;
+
+  // input side
+  in_state_e in_state;
+  bit have_prev;
+  longint prev_t0;
+  int event_count;
+  event_t events[int];
+  particle_t seen[$];
+  int beat_index;
+  int current_index;
+  longint offer_edge;
+  bit last_s_tvalid;
+  bit last_s_handshake;
+
+  // claims, retires and drops
+  int claim_next;
+  int retire_next;
+  int occupied;
+  int pending;
+  int out_order[$];
+  bit claimed[int];
+
+  // output side
+  bit out_active;
+  bit out_ignore;
+  int out_seq;
+  int out_beat;
+  bit first_valid_seen;
+  bit expect_valid;
+  longint last_out_edge;
+  bit last_m_tvalid;
+  bit last_m_tready;
+  logic [127:0] last_m_tdata;
+  bit last_m_tlast;
+  logic [18:0] last_m_tuser;
+
+  // measurements
+  int latency_min;
+  int latency_max;
+  int latency_count;
+  longint rate_sum;
+  int rate_count;
+  int drain_wait;
+  int drain_total;
+  int events_seen;
+  int events_dropped;
+  int events_forgotten;
+
+  initial begin
+    string text;
+    edge_count = 0;
+    started = 0;
+    in_reset = 1;
+    settled = 0;
+    release_edge = 0;
+    always_ready = 1;
+    if ($value$plusargs("ready=%s", text)) always_ready = text == "always";
+    if ($test$plusargs("claim_edge")) always_ready = 0;
+    latency_min = 0;
+    latency_max = 0;
+    latency_count = 0;
+    rate_sum = 0;
+    rate_count = 0;
+    drain_wait = 0;
+    drain_total = 0;
+    events_seen = 0;
+    events_dropped = 0;
+    events_forgotten = 0;
+    beat_index = 0;
+    epoch_now = 0;
+    pending = 0;
+    restart();
+  end
+
+  // where the events in flight stand when a core reset meets them
+  function automatic void reset_phase();
+    longint age;
+    bit quiet;
+    if (!started) return;
+    quiet = 1;
+    for (int seq = claim_next; seq < event_count; seq++) begin
+      age   = edge_count - events[seq].t0;
+      quiet = 0;
+      if (age < WindowCycles || (seq == event_count - 1 && in_state != InWaitFirst))
+        cover_hit("core_reset_in_input");
+      else cover_hit("core_reset_in_clustering");
+    end
+    if (occupied > 0 || out_active) begin
+      quiet = 0;
+      cover_hit("core_reset_in_output");
+    end
+    if (quiet) cover_hit("core_reset_idle");
+  endfunction
+
+  function automatic void restart();
+    reset_phase();
+    in_state = InWaitFirst;
+    have_prev = 0;
+    event_count = 0;
+    events.delete();
+    seen.delete();
+    claim_next = 0;
+    retire_next = 0;
+    occupied = 0;
+    events_forgotten += pending;
+    if (pending > 0) cover_hit("core_reset_forgets_events");
+    if (out_active) cover_hit("core_reset_cuts_output");
+    pending = 0;
+    out_order.delete();
+    out_active = 0;
+    out_ignore = 0;
+    out_beat = 0;
+    first_valid_seen = 0;
+    expect_valid = 0;
+    last_out_edge = -1;
+    last_s_tvalid = 0;
+    last_s_handshake = 0;
+    last_m_tvalid = 0;
+    last_m_tready = 0;
+    counters_reset();
+  endfunction
+
+  function automatic int next_stim_beat(int from);
+    for (int i = from; i < stim.size(); i++) if (stim[i].kind == RecBeat) return i;
+    return -1;
+  endfunction
+
+  // the E record of a beat that opens an event, or -1
+  function automatic int opening_record(int index);
+    for (int i = index - 1; i >= 0; i--) begin
+      if (stim[i].kind == RecEvent) return i;
+      if (stim[i].kind == RecBeat || stim[i].kind == RecResetCore) return -1;
+    end
+    return -1;
+  endfunction
+
+  function automatic int beat_particles(logic [127:0] data);
+    return int'(data[15:0] != 0) + int'(data[79:64] != 0);
+  endfunction
+
+  function automatic void store_particles(int seq, logic [127:0] data);
+    particle_t particle;
+    for (int w = 0; w < 2; w++) begin
+      if (data[64*w+:16] == 0) begin
+        cover_hit("null_word");
+        continue;
+      end
+      particle.pt = int'(data[64*w+:16]);
+      particle.eta = int'($signed(data[64*w+16+:12]));
+      particle.phi = int'($signed(data[64*w+28+:11]));
+      particle.arrival = events[seq].particles;
+      seen.push_back(particle);
+      events[seq].particles++;
+    end
+  endfunction
+
+  function automatic void input_beat();
+    int index;
+    int record;
+    int seq;
+    int line;
+    int discarded;
+    counter_vec_t counts;
+    index  = next_stim_beat(beat_index);
+    record = -1;
+    line   = 0;
+    if (index < 0) begin
+      fail("beat accepted beyond the end of the stimulus");
+    end else begin
+      line = stim[index].line;
+      check(s_tdata == stim[index].beat && s_tlast == stim[index].last, $sformatf(
+            "accepted beat %032h last %0d differs from stim line %0d", s_tdata, s_tlast, line));
+      record = opening_record(index);
+      if (in_state == InWaitFirst)
+        check(record >= 0, $sformatf(
+              "beat of stim line %0d opens an event in the block, not in the stimulus", line));
+      else
+        check(record < 0, $sformatf(
+              "beat of stim line %0d opens an event in the stimulus, not in the block", line));
+      beat_index = index + 1;
+    end
+
+    case (in_state)
+      InWaitFirst: begin
+        seq = event_count;
+        event_count++;
+        pending++;
+        events_seen++;
+        events[seq] = '{
+            event_index: record >= 0 ? stim[record].seq : -1,
+            t0: edge_count,
+            first_particle: seen.size(),
+            particles: 0,
+            overlong: 0,
+            have_record: 0,
+            dropped: 0
+        };
+        last_event_edge = edge_count;
+        if (edge_count - last_apply_edge <= NearCycles) cover_hit("apply_before_first_beat");
+        if (have_prev) begin
+          check(edge_count - prev_t0 >= SlotCycles, $sformatf(
+                "event %0d accepted %0d cycles after the previous one", seq, edge_count - prev_t0));
+          if (offer_edge <= prev_t0 + SlotCycles) begin
+            check(edge_count - prev_t0 == SlotCycles, $sformatf(
+                  "held first beat of event %0d taken %0d cycles after the previous one",
+                  seq,
+                  edge_count - prev_t0
+                  ));
+            rate_sum += edge_count - prev_t0;
+            rate_count++;
+            cover_hit("back_to_back_event");
+          end
+        end
+        have_prev = 1;
+        prev_t0 = edge_count;
+        current_index = seq;
+        store_particles(seq, s_tdata);
+        in_state = s_tlast ? InWaitFirst : InOpen;
+      end
+      InOpen: begin
+        store_particles(current_index, s_tdata);
+        if (s_tlast) in_state = InWaitFirst;
+      end
+      default: ;
+    endcase
+
+    if (s_tlast) last_tlast_edge = edge_count;
+
+    // a discarded beat counts its particles a fixed number of cycles after its acceptance
+    if (in_state == InDiscard) begin
+      discarded = beat_particles(s_tdata);
+      if (discard_exp.exists(line)) begin
+        check(discard_exp[line] == discarded, $sformatf(
+              "stim line %0d: %0d particles discarded, the case says %0d",
+              line,
+              discarded,
+              discard_exp[line]
+              ));
+        counts = '0;
+        counts[CounterParticlesIn] = 32'(discard_exp[line]);
+        counts[CounterParticlesDiscarded] = 32'(discard_exp[line]);
+        add_increment(edge_count + BeatCountCycles, counts);
+        discard_exp.delete(line);
+        cover_hit("beat_discarded");
+      end else begin
+        check(discarded == 0, $sformatf(
+              "stim line %0d: %0d particles discarded without an A record", line, discarded));
+      end
+      if (s_tlast) in_state = InWaitFirst;
+    end
+  endfunction
+
+  // the case's records of an event against the testbench's own jets of the particles it saw
+  function automatic void record_check(int seq, out_rec_t exp);
+    reference_t own;
+    string where;
+    int words_differ;
+    where = $sformatf("event %0d (seq %0d)", events[seq].event_index, seq);
+    check(exp.epoch == epoch_now && exp.seq == (seq & 16'hFFFF), $sformatf(
+          "%s: the case gives seq %0d of epoch %0d, the testbench counts %0d of epoch %0d",
+          where,
+          exp.seq,
+          exp.epoch,
+          seq,
+          epoch_now
+          ));
+    jets_of(seen, events[seq].first_particle, events[seq].particles,
+            event_cfg[events[seq].event_index], CANDIDATES, JETS, own);
+    check(
+        exp.particles_in == events[seq].particles && exp.overlong == events[seq].overlong &&
+            exp.below_cut == own.below_cut && exp.particles_truncated == own.truncated &&
+            exp.truncated == (own.truncated > 0) && exp.clustered == own.clustered &&
+            exp.unclustered == own.unclustered && exp.kept == own.kept &&
+            exp.jets_found == own.jets_found && exp.seeds_left == own.seeds_left,
+        $sformatf(
+        "%s: the case gives in %0d below %0d truncated %0d %0d clustered %0d unclustered %0d kept %0d jets %0d flags %0d %0d, the testbench %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+        where,
+        exp.particles_in,
+        exp.below_cut,
+        exp.particles_truncated,
+        exp.truncated,
+        exp.clustered,
+        exp.unclustered,
+        exp.kept,
+        exp.jets_found,
+        exp.overlong,
+        exp.seeds_left,
+        events[seq].particles,
+        own.below_cut,
+        own.truncated,
+        own.clustered,
+        own.unclustered,
+        own.kept,
+        own.jets_found,
+        events[seq].overlong,
+        own.seeds_left
+        ));
+    words_differ = -1;
+    for (int r = 0; r < JETS; r++) begin
+      if (out_words_exp[exp.first_word+r] != own.words[r] ||
+          out_sums_exp[exp.first_word+r] != own.sums[r]) begin
+        words_differ = r;
+        break;
+      end
+    end
+    check(words_differ < 0, $sformatf(
+          "%s: the case gives rank %0d as %016h of pt %0d, the testbench computes %016h of %0d",
+          where,
+          words_differ,
+          words_differ >= 0 ? out_words_exp[exp.first_word+words_differ] : '0,
+          words_differ >= 0 ? out_sums_exp[exp.first_word+words_differ] : 0,
+          words_differ >= 0 ? own.words[words_differ] : '0,
+          words_differ >= 0 ? own.sums[words_differ] : 0
+          ));
+    if (events[seq].particles == 0) cover_hit("event_empty");
+    if (own.kept == CANDIDATES) cover_hit("event_full");
+    if (own.jets_found == 0) cover_hit("event_no_jet");
+    if (own.jets_found > 0 && own.jets_found < JETS) cover_hit("event_null_jets");
+    if (exp.truncated) cover_hit("event_truncated");
+    if (exp.overlong) cover_hit("event_overlong");
+  endfunction
+
+  function automatic void claim();
+    int seq;
+    int index;
+    counter_vec_t counts;
+    seq = claim_next;
+    claim_next++;
+    index = events[seq].event_index;
+    claimed[index] = 1;
+    if (!out_exp.exists(index)) begin
+      // only a core reset before the retire edge may cut off an event without a record
+      events[seq].dropped = 1;
+      pending--;
+      return;
+    end
+    events[seq].have_record = 1;
+    record_check(seq, out_exp[index]);
+    if (last_out_edge == edge_count && occupied == 1) cover_hit("slot_freed_at_claim");
+    counts = retire_counts(out_exp[index]);
+    if (occupied >= 2) begin
+      counts[CounterEventsDropped] = counts[CounterEventsOut];
+      counts[CounterJetsDropped] = counts[CounterJetsSent];
+      counts[CounterEventsOut] = 0;
+      counts[CounterJetsSent] = 0;
+      events[seq].dropped = 1;
+      pending--;
+      events_dropped++;
+      cover_hit("drop");
+      if (out_exp[index].jets_found > 0) cover_hit("drop_with_jets");
+      if (!always_ready) cover_hit("drop_under_stall");
+      check(!always_ready, $sformatf("event %0d dropped with the consumer always ready", seq));
+    end else begin
+      occupied++;
+      out_order.push_back(seq);
+    end
+    add_increment(events[seq].t0 + RetireCycles, counts);
+  endfunction
+
+  function automatic void retire();
+    int seq;
+    seq = retire_next;
+    retire_next++;
+    if (!events[seq].have_record) begin
+      fail($sformatf(
+           "event %0d (seq %0d) retired, but the case has no record of it",
+           events[seq].event_index,
+           seq
+           ));
+    end
+  endfunction
+
+  function automatic void output_start();
+    int seq;
+    int position;
+    seq = int'(m_tuser[15:0]);
+    out_ignore = 0;
+    out_active = 1;
+    out_beat = 0;
+    if (out_order.size() == 0) begin
+      fail($sformatf("unexpected output event %0d", seq));
+      out_ignore = 1;
+      return;
+    end
+    if (seq != (out_order[0] & 16'hFFFF)) begin
+      position = -1;
+      foreach (out_order[i]) if ((out_order[i] & 16'hFFFF) == seq) position = i;
+      if (position < 0) begin
+        fail($sformatf("output event %0d, expected %0d", seq, out_order[0]));
+        out_ignore = 1;
+        return;
+      end
+      for (int i = 0; i < position; i++) begin
+        fail($sformatf("event %0d missing from the output", out_order[0]));
+        void'(out_order.pop_front());
+        occupied--;
+        pending--;
+      end
+    end
+    out_seq = out_order[0];
+  endfunction
+
+  function automatic void output_beat();
+    out_rec_t exp;
+    logic [127:0] beat;
+    logic [18:0] tuser;
+    if (!out_active) output_start();
+    if (!out_ignore) begin
+      exp   = out_exp[events[out_seq].event_index];
+      tuser = {exp.seeds_left, exp.overlong, exp.truncated, 16'(exp.seq)};
+      beat  = '0;
+      if (out_beat < EventBeats)
+        beat = {
+          out_words_exp[exp.first_word+2*out_beat+1], out_words_exp[exp.first_word+2*out_beat]
+        };
+      if (out_beat >= EventBeats) begin
+        fail($sformatf("event %0d: beat %0d beyond the expected %0d", out_seq, out_beat, EventBeats
+             ));
+      end else begin
+        check(m_tdata == beat && m_tlast == (out_beat == EventBeats - 1) && m_tuser == tuser,
+              $sformatf(
+              "event %0d beat %0d: tdata %032h tlast %0d tuser %05h, expected %032h %0d %05h",
+              out_seq,
+              out_beat,
+              m_tdata,
+              m_tlast,
+              m_tuser,
+              beat,
+              out_beat == EventBeats - 1,
+              tuser
+              ));
+      end
+      if (m_tdata[15:0] != 0 && m_tdata[79:64] == 0) cover_hit("beat_half_null");
+    end
+    out_beat++;
+    if (m_tlast) begin
+      if (!out_ignore) begin
+        check(out_beat == EventBeats, $sformatf(
+              "event %0d: %0d beats, expected %0d", out_seq, out_beat, EventBeats));
+        void'(out_order.pop_front());
+        occupied--;
+        pending--;
+      end
+      out_active = 0;
+      out_ignore = 0;
+      first_valid_seen = 0;
+      last_out_edge = edge_count;
+    end
+  endfunction
+
+  // the first beat comes at cycle 182, or right after the previous event's last beat
+  function automatic void latency_check();
+    int seq;
+    longint due;
+    first_valid_seen = 1;
+    if (out_order.size() == 0) return;
+    seq = out_order[0];
+    due = events[seq].t0 + FirstOutCycles;
+    if (last_out_edge + 1 > due) begin
+      due = last_out_edge + 1;
+      cover_hit("first_beat_back_to_back");
+    end else begin
+      if (latency_count == 0 || edge_count - events[seq].t0 < latency_min)
+        latency_min = int'(edge_count - events[seq].t0);
+      if (latency_count == 0 || edge_count - events[seq].t0 > latency_max)
+        latency_max = int'(edge_count - events[seq].t0);
+      latency_count++;
+    end
+    check(edge_count == due, $sformatf(
+          "event %0d: first beat presented at cycle %0d, expected %0d",
+          seq,
+          edge_count - events[seq].t0,
+          due - events[seq].t0
+          ));
+  endfunction
+
+  always @(posedge clk) begin
+    edge_count <= edge_count + 1;
+    clk_edge = edge_count;
+    clk_edge_time = $realtime;
+    if (!rst_n) begin
+      if (!in_reset && started) begin
+        epoch_now++;
+        restart();
+      end
+      in_reset = 1;
+      settled  = 0;
+      if (started) begin
+        if (s_tready !== 1'b0) fail("s_axis_tready high in reset");
+        if (m_tvalid !== 1'b0) fail("m_axis_tvalid high in reset");
+      end
+    end else begin
+      if (in_reset) begin
+        in_reset = 0;
+        started = 1;
+        release_edge = edge_count;
+      end
+      if (!settled) begin
+        if (s_tready === 1'b1) settled = 1;
+        else if (edge_count - release_edge > SettleCycles) begin
+          fail($sformatf(
+               "s_axis_tready low %0d cycles after the core reset", edge_count - release_edge));
+          settled = 1;
+        end
+      end
+
+      // upstream link, with the forced close at the end of cycle 85
+      if (in_state == InOpen && edge_count - prev_t0 >= WindowCycles) begin
+        events[current_index].overlong = 1;
+        cover_hit("overlong_input");
+        in_state = InDiscard;
+      end
+      if (s_tvalid && (!last_s_tvalid || last_s_handshake)) offer_edge = edge_count;
+      if (in_state == InOpen && !s_tvalid) cover_hit("input_gap");
+      if ($isunknown(s_tready)) fail("s_axis_tready unknown");
+      if (in_state == InWaitFirst && have_prev && edge_count - prev_t0 < SlotCycles) begin
+        if (s_tvalid && s_tready) fail("first beat accepted before cycle 86 of the previous event");
+        if (s_tvalid && !s_tready) cover_hit("first_beat_held");
+      end else if (settled && s_tready !== 1'b1) begin
+        fail($sformatf("s_axis_tready low outside the hold-off (%s)", in_state.name()));
+      end
+      if (s_tvalid && s_tready === 1'b1) input_beat();
+      last_s_tvalid = s_tvalid;
+      last_s_handshake = s_tvalid && s_tready;
+
+      // output stream
+      if ($isunknown(m_tvalid)) fail("m_axis_tvalid unknown");
+      if (last_m_tvalid && !last_m_tready) begin
+        if (!(m_tvalid === 1'b1 && m_tdata === last_m_tdata && m_tlast === last_m_tlast &&
+              m_tuser === last_m_tuser))
+          fail("output beat changed or withdrawn before it was taken");
+      end
+      if (expect_valid && m_tvalid !== 1'b1)
+        fail($sformatf("event %0d: gap between beats with the consumer ready", out_seq));
+      expect_valid = 0;
+      if (m_tvalid === 1'b1 && !out_active && !first_valid_seen) latency_check();
+      if (m_tvalid === 1'b1 && !m_tready) cover_hit("output_backpressure");
+      if (m_tvalid === 1'b1 && m_tready) begin
+        if ($isunknown({m_tdata, m_tlast, m_tuser})) fail("output beat has unknown bits");
+        output_beat();
+        expect_valid = !m_tlast;
+      end
+      last_m_tvalid = m_tvalid === 1'b1;
+      last_m_tready = m_tready;
+      last_m_tdata  = m_tdata;
+      last_m_tlast  = m_tlast;
+      last_m_tuser  = m_tuser;
+
+      // a slot freed by this cycle's last beat can take this cycle's claim
+      if (claim_next < event_count && events[claim_next].t0 + ClaimCycles <= edge_count) claim();
+      if (retire_next < claim_next && events[retire_next].t0 + RetireCycles <= edge_count) retire();
+    end
+
+    // drain service for the stimulus
+    if (drain_request > drain_ack) begin
+      drain_total++;
+      if (pending == 0 && claim_next == event_count && !out_active && m_tvalid !== 1'b1 && rst_n)
+        drain_wait++;
+      else drain_wait = 0;
+      if (drain_wait >= DrainQuiet) begin
+        drain_ack   = drain_request;
+        drain_wait  = 0;
+        drain_total = 0;
+        cover_hit("drain");
+      end else if (drain_total >= DrainTimeout) begin
+        fail($sformatf(
+             "drain: %0d events never left (next expected %0d)",
+             pending,
+             out_order.size() > 0 ? out_order[0] : -1
+             ));
+        events_forgotten += out_order.size();
+        out_order.delete();
+        occupied = 0;
+        pending = 0;
+        drain_ack = drain_request;
+        drain_wait = 0;
+        drain_total = 0;
+      end
+    end
+  end
+
+endmodule
