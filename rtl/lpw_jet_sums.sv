@@ -68,14 +68,14 @@ module lpw_jet_sums
   logic gathering;
   logic [GroupWidth-1:0] group;
   logic reading;
-  logic [GroupWidth-1:0] read_group;
+  logic last_group;
   logic [2:0] tag_valid;
   logic [2:0] tag_first;
   logic [2:0] tag_last;
   seed_t [2:0] tag_seed;
 
   assign reading = mask_valid || gathering;
-  assign read_group = mask_valid ? '0 : group;
+  assign last_group = reading && group == GroupWidth'(SumGroups - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -85,16 +85,16 @@ module lpw_jet_sums
       tag_first <= '0;
       tag_last <= '0;
     end else begin
-      if (reading && read_group == GroupWidth'(SumGroups - 1)) begin
+      if (last_group) begin
         gathering <= 1'b0;
         group <= '0;
       end else if (reading) begin
         gathering <= 1'b1;
-        group <= read_group + 1'b1;
+        group <= group + 1'b1;
       end
       tag_valid <= {tag_valid[1:0], reading};
       tag_first <= {tag_first[1:0], mask_valid};
-      tag_last  <= {tag_last[1:0], reading && read_group == GroupWidth'(SumGroups - 1)};
+      tag_last  <= {tag_last[1:0], last_group};
     end
   end
 
@@ -109,7 +109,7 @@ module lpw_jet_sums
     for (int l = 0; l < Lanes; l++) begin
       if (l < GroupLanes) begin
         int slot;
-        slot = int'(read_group) * GroupLanes + l;
+        slot = int'(group) * GroupLanes + l;
         lanes[l].pt <= in_cone[slot] ? store[slot].particle.pt : '0;
         lanes[l].pt_eta <= in_cone[slot] ? store[slot].particle.pt_eta : '0;
         lanes[l].pt_phi <= in_cone[slot] ? store[slot].particle.pt_phi : '0;
@@ -219,6 +219,7 @@ module lpw_jet_sums
 
   // a jet's four groups in consecutive cycles, first to last
   assert property (@(posedge clk) disable iff (!rst_n) mask_valid |-> !gathering);
+  assert property (@(posedge clk) disable iff (!rst_n) !gathering |-> group == '0);
   assert property (@(posedge clk) disable iff (!rst_n) mask_valid |=> !mask_valid [* 3]);
   assert property (@(posedge clk) disable iff (!rst_n) mask_valid |=> $stable(
       seed
