@@ -23,8 +23,14 @@ module tb_jet_cluster_env
   localparam int PhiLow = -1024;
   localparam int PhiHigh = 1023;
   localparam int ConeR2Max = 131071;
+  localparam int ResetCycles = 3;
+  localparam int Resets = 6;
 
   string name;
+  logic  unit_rst_n;
+  logic  local_reset;
+
+  assign unit_rst_n = rst_n && !local_reset;
 
   // dut ports
   logic swap;
@@ -47,7 +53,7 @@ module tb_jet_cluster_env
       .JETS(JETS)
   ) cluster (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .swap(swap),
       .list(list),
       .cfg(cfg),
@@ -66,7 +72,7 @@ module tb_jet_cluster_env
       .CANDIDATES(CANDIDATES)
   ) sums_unit (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .store(store),
       .mask_valid(mask_valid),
       .seed(seed),
@@ -84,6 +90,7 @@ module tb_jet_cluster_env
     jet_cfg_t cfg;
     slot_t slots[];
     event_ref_t expected;
+    int reset_at;
   } event_t;
 
   event_t events[$];
@@ -139,6 +146,7 @@ module tb_jet_cluster_env
       e.slots[i] = i < ordered.size() ? ordered[i] : leftover();
     end
     e.expected = clustered_event(e.slots, cone_r2, seed_pt, JETS);
+    e.reset_at = -1;
     events.push_back(e);
   endfunction
 
@@ -300,13 +308,36 @@ module tb_jet_cluster_env
     add_event($sformatf("random %0d", number), p, random_cone_r2(), rand_range(1, 120));
   endfunction
 
-  // swap cycles: back to back with a few gaps
-  function automatic void plan();
+  // swap cycles: back to back with a few gaps, and a few resets inside random events
+  int expected_masks = 0;
+  int expected_held = 0;
+  int expected_sums = 0;
+  int expected_counts = 0;
+
+  function automatic void plan(input int directed);
     int at;
     at = FirstSwap;
     foreach (events[e]) begin
+      int end_at;
       events[e].swap_at = at;
-      at += SlotCycles + (chance(15) ? rand_range(1, 40) : 0);
+      if (e >= directed && e < events.size() - 1 && chance(
+              Resets * 100 / (events.size() - directed)
+          )) begin
+        events[e].reset_at = at + rand_range(1, CountsOffset + 2);
+        at = events[e].reset_at + ResetCycles + rand_range(0, 20);
+      end else begin
+        at += SlotCycles + (chance(15) ? rand_range(1, 40) : 0);
+      end
+
+      end_at = events[e].reset_at < 0 ? events[e].swap_at + SlotCycles : events[e].reset_at;
+      for (int k = 0; k < 4 * JETS; k++) begin
+        if (events[e].swap_at + MaskOffset + k < end_at) begin
+          if (k % 4 == 0) expected_masks++;
+          else expected_held++;
+        end
+        if (k % 4 == 0 && events[e].swap_at + SumsOffset + k < end_at) expected_sums++;
+      end
+      expected_counts += events[e].swap_at + CountsOffset < end_at;
     end
   endfunction
 
@@ -327,6 +358,13 @@ module tb_jet_cluster_env
 
   task automatic drive();
     swap = 1'b0;
+    local_reset = 1'b0;
+    foreach (events[e]) begin
+      if (events[e].reset_at >= 0 && cycle >= events[e].reset_at
+          && cycle < events[e].reset_at + ResetCycles) begin
+        local_reset = 1'b1;
+      end
+    end
     for (int i = 0; i < CANDIDATES; i++) begin
       list[i] = to_entry(leftover());
       list[i].valid = 1'(rand32());
@@ -350,13 +388,14 @@ module tb_jet_cluster_env
     return $sformatf("%s event %0d (%s)", name, e, events[e].label);
   endfunction
 
-  // the latest event whose output window has begun by this cycle
+  // the latest event whose output window has begun by this cycle, none once a reset has cut it off
   function automatic int event_at(input int offset);
     int found;
     found = -1;
     foreach (events[e]) begin
       if (events[e].swap_at + offset <= cycle) found = e;
     end
+    if (found >= 0 && events[found].reset_at >= 0 && cycle >= events[found].reset_at) found = -1;
     return found;
   endfunction
 
@@ -453,7 +492,10 @@ module tb_jet_cluster_env
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && !unit_rst_n) begin
+      check(!mask_valid && !sums_valid && !counts_valid, $sformatf(
+            "%s: strobe in reset at cycle %0d", name, cycle));
+    end else if (rst_n) begin
       int e;
       int offset;
 
@@ -539,6 +581,12 @@ module tb_jet_cluster_env
         foreach (jet.up[i]) wrapped += jet.up[i] + jet.down[i];
       end
     end
+    foreach (events[e]) begin
+      if (events[e].reset_at >= 0) begin
+        $display("%s: reset in event %0d, %0d cycles after its swap", name, e,
+                 events[e].reset_at - events[e].swap_at);
+      end
+    end
     $display(
         "%s: %0d events (%0d full, %0d with seeds left), %0d jets, %0d members (%0d wrapped), largest jet %0d",
         name, events.size(), full_events, seeds_left_events, jets_found, members, wrapped, largest);
@@ -547,17 +595,20 @@ module tb_jet_cluster_env
   initial begin
     int seed_value;
     int last_cycle;
+    int directed;
     name = $sformatf("C%0d J%0d", CANDIDATES, JETS);
     if (!$value$plusargs("seed=%d", seed_value)) seed_value = 1;
     seed_xorshift32(32'h3c6e_f372 ^ (seed_value * 32'h0101_0101 + CANDIDATES * 131 + JETS));
     done = 1'b0;
     swap = 1'b0;
+    local_reset = 1'b0;
     for (int i = 0; i < CANDIDATES; i++) list[i] = '0;
     cfg = JetCfgDefault;
 
     add_directed();
+    directed = events.size();
     for (int n = 0; n < RANDOM_EVENTS; n++) add_random(n);
-    plan();
+    plan(directed);
     last_cycle = events[events.size()-1].swap_at + SlotCycles;
 
     while (cycle < last_cycle) begin
@@ -567,19 +618,21 @@ module tb_jet_cluster_env
 
     check(drive_next == events.size(), $sformatf(
           "%s: %0d of %0d events driven", name, drive_next, events.size()));
-    check(masks_seen == JETS * events.size() && masks_held == 3 * JETS * events.size(), $sformatf(
-          "%s: %0d masks and %0d held masks scored for %0d events",
+    check(masks_seen == expected_masks && masks_held == expected_held, $sformatf(
+          "%s: %0d of %0d masks and %0d of %0d held masks scored",
           name,
           masks_seen,
+          expected_masks,
           masks_held,
-          events.size()
+          expected_held
           ));
-    check(sums_seen == JETS * events.size() && counts_seen == events.size(), $sformatf(
-          "%s: %0d sums and %0d counts scored for %0d events",
+    check(sums_seen == expected_sums && counts_seen == expected_counts, $sformatf(
+          "%s: %0d of %0d sums and %0d of %0d counts scored",
           name,
           sums_seen,
+          expected_sums,
           counts_seen,
-          events.size()
+          expected_counts
           ));
     summarize();
     done = 1'b1;
