@@ -324,12 +324,10 @@ module lpw_jet_axis
       phi_product >>> round_shift_7
   )));
 
-  // a null jet is all zero, and a legal seed phi gives a legal jet phi
+  // a null jet is all zero, and one wrap step brings every jet phi into [-720, 719]
   assert property (@(posedge clk) disable iff (!rst_n) jet_valid && !jet.found |-> jet == '0);
   assert property (@(posedge clk) disable iff (!rst_n)
-      step[Stages] && info[Stages].found && info[Stages].seed_phi >= -PhiWidth'(PhiHalfTurn) &&
-      info[Stages].seed_phi < PhiWidth'(PhiHalfTurn) |=> jet.word.phi >= -PhiWidth'(PhiHalfTurn) &&
-      jet.word.phi < PhiWidth'(PhiHalfTurn));
+      jet_valid |-> jet.word.phi >= -PhiWidth'(PhiHalfTurn) && jet.word.phi < PhiWidth'(PhiHalfTurn));
 `endif
 
 endmodule
