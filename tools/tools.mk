@@ -30,6 +30,12 @@ LINT_PVF_VERILATOR = verilator --lint-only -Wall --top-module lpw_pvf_top -GTRAC
   lint/verilator.vlt -f rtl/lpw_pvf.f
 LINT_PVF_SLANG = slang --quiet --top lpw_pvf_top -G TRACKS=$(1) -G BINS=$(2) -Werror --error-limit 0 -f rtl/lpw_pvf.f
 
+# lint of the jet finder, one build of $(1) candidates and $(2) jets
+LINT_JET_VERILATOR = verilator --lint-only -Wall --top-module lpw_jet_top -GCANDIDATES=$(1) -GJETS=$(2) \
+  lint/verilator.vlt -f rtl/lpw_jet.f
+LINT_JET_SLANG = slang --quiet --top lpw_jet_top -G CANDIDATES=$(1) -G JETS=$(2) -Werror --error-limit 0 \
+  -f rtl/lpw_jet.f
+
 # formatter, with failsafe_success off so that a file it cannot parse fails instead of passing unchanged
 FORMAT = verible-verilog-format --flagfile=lint/verible_format.flags --failsafe_success=false
 
@@ -42,6 +48,9 @@ RUN_TESTS = SIM=$(SIM) JOBS=$(JOBS) tools/run_tests.sh $(SIM) $(1) $(BUILD)/test
 
 # elaboration check of the primary-vertex finder's product build
 ELAB_PVF = gatesyn lint --top lpw_pvf_top --rules chip --no-latches --portable -f rtl/lpw_pvf.f
+
+# elaboration check of the jet finder's product build
+ELAB_JET = gatesyn lint --top lpw_jet_top --rules chip --no-latches --portable -f rtl/lpw_jet.f
 
 RTL_LIST ?= rtl/lpw.f
 
