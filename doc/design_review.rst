@@ -437,3 +437,94 @@ specification before the block's RTL was merged.
      - The specification gives the read rule: read ``VERTEX_EVENT`` before and
        after the other two and repeat when it changed.
      - none, a rule for software
+
+Seeded-cone jet finder
+----------------------
+
+The plan of the jet finder was reviewed before its specification by a reviewer
+who read the requirements, the plan and the parts of the other two plans that
+it refers to (JF-1 to JF-3). The specification written from the fixed plan was
+reviewed again while its units were being written, by a reviewer who read only
+the requirements, the plan and the specification, and its findings (JF-4 to
+JF-9) were fixed in the specification before the block's top was merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 8 26 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - JF-1
+     - The counter balance did not hold in a snapshot taken in mid-traffic.
+       With one 40-particle event and a snapshot at cycle 120, ``in`` held 40
+       while ``clustered`` held jets 0 to 7 only, and with the consumer
+       stalled six jets were found against none sent or dropped.
+     - medium
+     - Each event's counts travel in its context and are added at one retire
+       edge from an egress record, and a discarded word goes to ``in`` and
+       ``discarded`` at one edge.
+     - ``jet_snapshot``, ``jet_snapshot_random``, ``jet_snapshot_claim``
+   * - JF-2
+     - A 32-lane reduction of 28-bit products takes two stages, so jet 0's
+       sums of slots 64 to 127 arrived after jet 1's mask had restarted the
+       accumulators, and both jets got a wrong pt, count and axis.
+     - medium
+     - The sums are pipelined with a first-group marker and the jet index,
+       restart on the marker and leave with a valid strobe, one jet every
+       four cycles.
+     - ``tb_jet_cluster``, ``jet_full_rate``
+   * - JF-3
+     - Ordering the beat's two words inside the sorter's one-cycle loop put
+       two 16-bit compares and the fan-out in series, about 2.4 ns against
+       1.74 ns.
+     - low
+     - The ingest orders the pair in its last stage, so the sorter's cycle
+       holds one compare.
+     - ``tb_jet_sorter``, ``jet_equal_pt``
+   * - JF-4
+     - The accuracy target gave R = 0.1 as ``cone_r2`` 191, which is
+       R = 0.06, so a sweep taken from the text missed the lower end of the
+       range.
+     - medium
+     - R = 0.1 is ``cone_r2`` 525.
+     - ``make jet-accuracy``
+   * - JF-5
+     - The schedule said the sorter restarts empty at the swap, so the next
+       event's first pair, accepted in cycle 86 and inserted at the same
+       edge, would be lost and ``PARTICLES_IN`` would no longer balance.
+     - medium
+     - The sorter restarts holding only the pair inserted at the swap edge.
+     - ``tb_jet_sorter`` (swap with an insert), ``jet_full_rate``
+   * - JF-6
+     - Nothing in the schedule showed that the claim at 180 is reachable, and
+       the plan's allowance of a five-stage loop would put the last jet's
+       rank insert after it.
+     - medium
+     - The loop is four stages, and the schedule gives the exact cycle of the
+       sums, axis and rank of every jet, the last one well before the claim.
+     - ``tb_jet_cluster``, every top-level test (first beat at 182)
+   * - JF-7
+     - ``SNAPSHOT_SEQ`` was listed among the 32-bit counters, which a clear
+       restarts and which hold no increment of the snapshot edge, yet it
+       counts snapshots and wraps at 2^16. The other two blocks' texts had
+       the same fault.
+     - low
+     - ``SNAPSHOT_SEQ`` is a 16-bit number outside the counters, counting the
+       snapshot that loaded the registers, and a clear does not change it.
+       The same sentence is in all three interface specifications.
+     - ``jet_snapshot``
+   * - JF-8
+     - The back-to-back rule named the previous event's last beat, which a
+       dropped event does not have.
+     - low
+     - The rule names the last beat of the preceding sent event.
+     - ``jet_pu200_stall``, ``jet_mixed_stall``
+   * - JF-9
+     - The jet phi range was given only for a legal seed phi, although one
+       wrap step keeps it in [-720, 719] for any seed.
+     - low
+     - The range is stated for every jet.
+     - ``jet_phi_wrap``
