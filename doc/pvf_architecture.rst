@@ -63,16 +63,17 @@ step's fixed start.
    * - peak scan, eight window starts a cycle (``BINS`` / 8 reads)
      - 32
      - reads 89 to 120
-   * - pair and four-bin sums, prefix, window sums, comparison tree, running
-       maximum, held result
-     - 10
-     - peak known at 130
+   * - pair, four-bin and group prefix sums, running prefix, window
+       operands, window sums, comparison tree, running maximum, held result
+     - 12
+     - peak known at 132
    * - histogram bank cleared
      - 1
      - 121, the cycle after the last read
-   * - vertex start, N, reciprocal, split multiply, shift, limit, scale
-     - 9
-     - vertex known at 139
+   * - vertex start, N in two halves and joined, reciprocal, multiply (byte
+       products, halves, sum), shift with rounding and limit, scale
+     - 8
+     - vertex known at 140
    * - buffer slot claim, association start
      -
      - 141
@@ -128,22 +129,28 @@ Units
        pending. The scanned bank is read eight bins a cycle and cleared in one
        cycle on request. Both banks are cleared while the core is in reset.
    * - peak (``lpw_pvf_peak``)
-     - Reads eight bins a cycle and keeps the running prefix sums of the
-       eight bins before them, so each step forms the sums of the eight
-       windows that end in the newest group as differences of two prefix
-       sums. Windows that would start below bin 0 are masked, which leaves
-       exactly the windows that lie wholly inside the histogram, and the scan
-       ends with its last read. A comparison tree prefers the lower start on
-       a tie. The running maximum starts every scan at start 0 and sum 0,
-       replaces its entry only on a larger sum, and keeps the start, the sum
-       and the W bins of the window (zero past W), so nothing of the previous
-       scan is compared. The bank is cleared in the cycle after the last read.
+     - Reads eight bins a cycle and keeps the running prefix sums of the eight
+       bins before them, so each step forms the sums of the eight windows that
+       end in the newest group as differences of two prefix sums. The prefix
+       sums within a group are formed first, so the running prefix adds one
+       value to the carry of the groups before. The two prefix sums of each
+       window are registered before they are subtracted. Windows that would
+       start below bin 0 are masked, which leaves exactly the windows that lie
+       wholly inside the histogram, and the scan ends with its last read. A
+       comparison tree prefers the lower start on a tie. The running maximum
+       starts every scan at start 0 and sum 0, replaces its entry only on a
+       larger sum, and keeps the start, the sum and the W bins of the window
+       (zero past W), so nothing of the previous scan is compared. The bank is
+       cleared in the cycle after the last read.
    * - vertex (``lpw_pvf_vertex``)
-     - Takes S as the peak's window sum and adds N over the captured bins,
-       finds the leading one of S, reads the reciprocal table (a constant
-       table of 256 entries, built at elaboration), multiplies N by the
-       reciprocal in four partial products over two stages, shifts, limits,
-       and scales by the bin width. No divide. The vertex is known at 139.
+     - Takes S as the peak's window sum and adds N over the captured bins, the
+       low 12 and high 11 bits of the bins apart and then joined. It finds the
+       leading one of S, reads the reciprocal table (a constant table of 256
+       entries, built at elaboration), and multiplies N by the reciprocal over
+       three stages, a byte of N at a time: eight byte products, the two 16-bit
+       halves of N by the reciprocal, and their sum. One stage then shifts,
+       rounds and limits the mean, and the last scales it by the bin width. No
+       divide. The vertex is known at 140.
    * - associate (``lpw_pvf_assoc``)
      - Reads eight tracks a cycle from the stored buffer, finds each one's eta
        region, compares its distance from the vertex with the region's dz cut

@@ -78,9 +78,9 @@ module lpw_pvf_peak
   end
 
   // stage flags, index d for the stage d cycles after a read
-  logic [9:1] valid;
-  logic [8:1] first;
-  logic [9:1] last;
+  logic [11:1] valid;
+  logic [10:1] first;
+  logic [11:1] last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -88,26 +88,29 @@ module lpw_pvf_peak
       first <= '0;
       last  <= '0;
     end else begin
-      valid <= {valid[8:1], reading};
-      first <= {first[7:1], start};
-      last  <= {last[8:1], last_read};
+      valid <= {valid[10:1], reading};
+      first <= {first[9:1], start};
+      last  <= {last[10:1], last_read};
     end
   end
 
   // bins of each group, kept until the step that may capture them
   group_t bins_q1;
-  group_t [9:2] bins_delay;
+  group_t [11:2] bins_delay;
 
   always_ff @(posedge clk) begin
     if (reading) begin
       bins_q1 <= scan_bins;
     end
-    bins_delay <= {bins_delay[8:2], bins_q1};
+    bins_delay <= {bins_delay[10:2], bins_q1};
   end
 
-  // running prefix over the histogram, one adder level a stage
+  // running prefix over the histogram, one adder level a stage. The carry
+  // and the prefix are cleared at the start, so that no select sits in front
+  // of the carry add.
   group_t pair_sum;
   group_t quad_sum;
+  group_t group_prefix;
   group_t prefix;
   group_t prefix_prev;
   logic [SumWidth-1:0] carry;
@@ -119,6 +122,9 @@ module lpw_pvf_peak
     for (int k = 0; k < ScanBins; k++) begin
       quad_sum[k] <= (k >= 2) ? pair_sum[k] + pair_sum[k-2] : pair_sum[k];
     end
+    for (int k = 0; k < ScanBins; k++) begin
+      group_prefix[k] <= (k >= 4) ? quad_sum[k] + quad_sum[k-4] : quad_sum[k];
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -126,20 +132,25 @@ module lpw_pvf_peak
       carry <= '0;
       prefix <= '0;
       prefix_prev <= '0;
-    end else if (valid[3]) begin
-      logic [SumWidth-1:0] base;
-      base = first[3] ? '0 : carry;
+    end else if (start) begin
+      carry  <= '0;
+      prefix <= '0;
+    end else if (valid[4]) begin
       for (int k = 0; k < ScanBins; k++) begin
-        prefix[k] <= base + quad_sum[k] + ((k >= 4) ? quad_sum[k-4] : '0);
+        prefix[k] <= carry + group_prefix[k];
       end
-      carry <= base + quad_sum[ScanBins-1] + quad_sum[ScanBins-5];
-      prefix_prev <= first[3] ? '0 : prefix;
+      carry <= carry + group_prefix[ScanBins-1];
+      prefix_prev <= prefix;
     end
   end
 
   // Each step takes the windows that end in its newest group, so the eight
   // prefix sums before that group are enough for every start. Windows that
   // would start below bin 0 read zero and never replace the running maximum.
+  // The two prefix sums of each window are registered before the subtract, so
+  // that the window decode and the subtract fall in separate cycles.
+  group_t window_top;
+  group_t window_base;
   group_t window_sum;
 
   always_ff @(posedge clk) begin
@@ -148,11 +159,16 @@ module lpw_pvf_peak
     for (int k = 0; k < ScanBins; k++) begin
       logic [SpanWidth-1:0] below;
       below = SpanWidth'(ScanBins + k) - SpanWidth'(window_held);
-      if (first[4] && SpanWidth'(k + 1) < SpanWidth'(window_held)) begin
-        window_sum[k] <= '0;
+      if (first[5] && SpanWidth'(k + 1) < SpanWidth'(window_held)) begin
+        window_top[k]  <= '0;
+        window_base[k] <= '0;
       end else begin
-        window_sum[k] <= prefix[k] - span[below];
+        window_top[k]  <= prefix[k];
+        window_base[k] <= span[below];
       end
+    end
+    for (int k = 0; k < ScanBins; k++) begin
+      window_sum[k] <= window_top[k] - window_base[k];
     end
   end
 
@@ -201,19 +217,19 @@ module lpw_pvf_peak
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_group <= '0;
-    end else if (valid[8]) begin
-      step_group <= first[8] ? GroupWidth'(1) : step_group + 1'b1;
+    end else if (valid[10]) begin
+      step_group <= first[10] ? GroupWidth'(1) : step_group + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid[8]) begin
+    if (valid[10]) begin
       logic [GroupWidth-1:0] group_now;
       logic [SumWidth-1:0] base;
       span_t span;
-      group_now = first[8] ? '0 : step_group;
-      base = first[8] ? '0 : best_sum;
-      span = {bins_delay[8], bins_delay[9]};
+      group_now = first[10] ? '0 : step_group;
+      base = first[10] ? '0 : best_sum;
+      span = {bins_delay[10], bins_delay[11]};
       if (step_sum > base) begin
         best_sum   <= step_sum;
         best_start <= BinIndexWidth'({group_now, step_end}) + 1'b1 - BinIndexWidth'(window_held);
@@ -222,7 +238,7 @@ module lpw_pvf_peak
           index = SpanWidth'(ScanBins + 1 + i) + SpanWidth'(step_end) - SpanWidth'(window_held);
           best_bins[i] <= (i < int'(window_held)) ? span[index] : '0;
         end
-      end else if (first[8]) begin
+      end else if (first[10]) begin
         best_sum   <= '0;
         best_start <= '0;
         best_bins  <= '0;
@@ -236,8 +252,8 @@ module lpw_pvf_peak
       peak_valid <= 1'b0;
       peak <= '0;
     end else begin
-      peak_valid <= last[9];
-      if (last[9]) begin
+      peak_valid <= last[11];
+      if (last[11]) begin
         peak <= {best_start, best_sum, best_bins};
       end
     end

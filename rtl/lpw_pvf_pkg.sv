@@ -157,7 +157,7 @@ package lpw_pvf_pkg;
   localparam int unsigned SlotCycles = 86;
   localparam int unsigned TimeClose = 85;
   localparam int unsigned TimeSwap = 89;
-  localparam int unsigned TimeVertexStart = 130;
+  localparam int unsigned TimeVertexStart = 132;
   localparam int unsigned TimeClaim = 141;
   localparam int unsigned TimeRetire = 166;
   localparam int unsigned TimeFirstOut = 168;

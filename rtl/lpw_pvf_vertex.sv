@@ -17,12 +17,14 @@ module lpw_pvf_vertex
 
   localparam int unsigned RecipEntries = 1 << RecipIndexWidth;
   localparam int unsigned LeadWidth = $clog2(SumWidth);
-  localparam int unsigned PairWidth = SumWidth + 1;
-  localparam int unsigned TermWidth = SumWidth + 2;
+  localparam int unsigned SliceWidth = (SumWidth + 1) / 2;
+  localparam int unsigned TermWidth = SliceWidth + 2;
+  localparam int unsigned SliceMomentWidth = SliceWidth + 5;
   localparam int unsigned ByteWidth = 8;
-  localparam int unsigned LowWidth = 16;
-  localparam int unsigned HighWidth = MomentWidth - LowWidth;
+  localparam int unsigned LowWidth = 2 * ByteWidth;
+  localparam int unsigned MomentBytes = (MomentWidth + ByteWidth - 1) / ByteWidth;
   localparam int unsigned RecipHighWidth = RecipWidth - ByteWidth;
+  localparam int unsigned HalfProductWidth = LowWidth + RecipWidth;
   localparam int unsigned ProductWidth = MomentWidth + RecipWidth;
   // m_raw stays below 1800 (7 bins and the table's overshoot), so it fits
   // MeanWidth and N R >> (e+2) fits one bit more
@@ -33,7 +35,7 @@ module lpw_pvf_vertex
   localparam int unsigned ScaledWidth = PositionWidth + MaxShift;
   localparam int unsigned RoundBits = 5;
   localparam int unsigned TotalWidth = ScaledWidth + 2;
-  localparam int unsigned Stages = 8;
+  localparam int unsigned Stages = 7;
 
   // RECIP[f] = floor(2^20 / (513 + 2 f) + 1/2), as an integer quotient
   function automatic logic [RecipEntries-1:0][RecipWidth-1:0] recip_table();
@@ -89,71 +91,90 @@ module lpw_pvf_vertex
     end
   end
 
-  // N = A0 + 2 A1 + 4 A2, where Ab sums the bins whose index has bit b set
-  logic [5:0][PairWidth-1:0] pair;
-  logic [2:0][TermWidth-1:0] term;
+  // N = A0 + 2 A1 + 4 A2, where Ab sums the bins whose index has bit b set.
+  // The low and high halves of the bins are summed apart and joined in the
+  // last step, to keep every carry chain of the sum short.
+  logic [1:0][2:0][TermWidth-1:0] term;
+  logic [1:0][SliceMomentWidth-1:0] moment_slice;
   logic [MomentWidth-1:0] moment;
   logic [RecipWidth-1:0] recip;
 
   always_ff @(posedge clk) begin
     if (start) begin
-      pair[0] <= PairWidth'(peak.window_bins[1]) + PairWidth'(peak.window_bins[3]);
-      pair[1] <= PairWidth'(peak.window_bins[5]) + PairWidth'(peak.window_bins[7]);
-      pair[2] <= PairWidth'(peak.window_bins[2]) + PairWidth'(peak.window_bins[6]);
-      pair[3] <= PairWidth'(peak.window_bins[3]) + PairWidth'(peak.window_bins[7]);
-      pair[4] <= PairWidth'(peak.window_bins[4]) + PairWidth'(peak.window_bins[5]);
-      pair[5] <= PairWidth'(peak.window_bins[6]) + PairWidth'(peak.window_bins[7]);
+      logic [1:0][MaxWindow-1:0][SliceWidth-1:0] slice_bins;
+      for (int i = 0; i < MaxWindow; i++) begin
+        {slice_bins[1][i], slice_bins[0][i]} = (2 * SliceWidth)'(peak.window_bins[i]);
+      end
+      for (int h = 0; h < 2; h++) begin
+        term[h][0] <= TermWidth'(slice_bins[h][1]) + TermWidth'(slice_bins[h][3]) +
+            TermWidth'(slice_bins[h][5]) + TermWidth'(slice_bins[h][7]);
+        term[h][1] <= TermWidth'(slice_bins[h][2]) + TermWidth'(slice_bins[h][3]) +
+            TermWidth'(slice_bins[h][6]) + TermWidth'(slice_bins[h][7]);
+        term[h][2] <= TermWidth'(slice_bins[h][4]) + TermWidth'(slice_bins[h][5]) +
+            TermWidth'(slice_bins[h][6]) + TermWidth'(slice_bins[h][7]);
+      end
     end
     if (step[1]) begin
-      for (int b = 0; b < 3; b++) begin
-        term[b] <= TermWidth'(pair[2*b]) + TermWidth'(pair[2*b+1]);
+      for (int h = 0; h < 2; h++) begin
+        moment_slice[h] <= SliceMomentWidth'(term[h][0]) + (SliceMomentWidth'(term[h][1]) << 1) +
+            (SliceMomentWidth'(term[h][2]) << 2);
       end
       recip <= RecipTable[recip_index];
     end
     if (step[2]) begin
-      moment <= MomentWidth'(term[0]) + (MomentWidth'(term[1]) << 1) + (MomentWidth'(term[2]) << 2);
+      moment <= MomentWidth'(moment_slice[0]) + (MomentWidth'(moment_slice[1]) << SliceWidth);
     end
   end
 
-  // N R from four products of at most 16 by 8 bits, summed in the next stage
-  logic [LowWidth+ByteWidth-1:0] part_low_low;
-  logic [LowWidth+RecipHighWidth-1:0] part_low_high;
-  logic [HighWidth+ByteWidth-1:0] part_high_low;
-  logic [HighWidth+RecipHighWidth-1:0] part_high_high;
+  // N R a byte of N at a time: byte products, the two 16-bit halves of N by
+  // R, then their sum
+  logic [MomentBytes-1:0][LowWidth-1:0] byte_low;
+  logic [MomentBytes-1:0][ByteWidth+RecipHighWidth-1:0] byte_high;
+  logic [1:0][HalfProductWidth-1:0] half_product;
   logic [ProductWidth-1:0] product;
 
   always_ff @(posedge clk) begin
     if (step[3]) begin
-      part_low_low   <= moment[LowWidth-1:0] * recip[ByteWidth-1:0];
-      part_low_high  <= moment[LowWidth-1:0] * recip[RecipWidth-1:ByteWidth];
-      part_high_low  <= moment[MomentWidth-1:LowWidth] * recip[ByteWidth-1:0];
-      part_high_high <= moment[MomentWidth-1:LowWidth] * recip[RecipWidth-1:ByteWidth];
+      logic [MomentBytes*ByteWidth-1:0] moment_bytes;
+      moment_bytes = (MomentBytes * ByteWidth)'(moment);
+      for (int i = 0; i < MomentBytes; i++) begin
+        byte_low[i]  <= moment_bytes[i*ByteWidth+:ByteWidth] * recip[ByteWidth-1:0];
+        byte_high[i] <= moment_bytes[i*ByteWidth+:ByteWidth] * recip[RecipWidth-1:ByteWidth];
+      end
     end
     if (step[4]) begin
-      product <= {part_high_high, part_low_low} +
-          (ProductWidth'(part_low_high) << ByteWidth) +
-          (ProductWidth'(part_high_low) << LowWidth);
+      for (int j = 0; j < 2; j++) begin
+        half_product[j] <= HalfProductWidth'(byte_low[2*j]) +
+            (HalfProductWidth'(byte_high[2*j]) << ByteWidth) +
+            (HalfProductWidth'(byte_low[2*j+1]) << ByteWidth) +
+            (HalfProductWidth'(byte_high[2*j+1]) << LowWidth);
+      end
+    end
+    if (step[5]) begin
+      product <= ProductWidth'(half_product[0]) + (ProductWidth'(half_product[1]) << LowWidth);
     end
   end
 
-  // m_raw = (N R + 2^(e+2)) >> (e+3), taken as ((N R >> (e+2)) + 1) >> 1
-  logic [RoundWidth-1:0] halves;
-  logic [MeanWidth-1:0] mean;
+  // m_raw = (N R + 2^(e+2)) >> (e+3), taken as ((N R >> (e+2)) + 1) >> 1.
+  // m_raw exceeds the limit L exactly when the halves exceed 2 L, so the
+  // rounding add and the limit compare run side by side in the stage of the shift.
+  logic [RoundWidth-1:0] halves_limit;
+  logic [PositionWidth-1:0] position_limit;
   logic [PositionWidth-1:0] position;
 
   always_ff @(posedge clk) begin
-    if (step[5]) begin
-      halves <= RoundWidth'(product >> round_shift);
+    if (step[1]) begin
+      logic [MeanWidth-1:0] limit;
+      limit = MeanWidth'(window - 1'b1) << MeanFracBits;
+      halves_limit   <= RoundWidth'(limit) << 1;
+      position_limit <= {1'b0, peak_bin, 8'd128} + PositionWidth'(limit);
     end
     if (step[6]) begin
-      logic [RoundWidth-1:0] mean_raw;
-      logic [ MeanWidth-1:0] limit;
-      mean_raw = (halves + 1'b1) >> 1;
-      limit = MeanWidth'(window - 1'b1) << MeanFracBits;
-      mean <= (mean_raw > RoundWidth'(limit)) ? limit : MeanWidth'(mean_raw);
-    end
-    if (step[7]) begin
-      position <= {1'b0, peak_bin, 8'd128} + PositionWidth'(mean);
+      logic [RoundWidth-1:0] halves;
+      logic [PositionWidth-1:0] rounded;
+      halves  = RoundWidth'(product >> round_shift);
+      rounded = {1'b0, peak_bin, 8'd128} + PositionWidth'(halves >> 1) + PositionWidth'(halves[0]);
+      position <= (halves > halves_limit) ? position_limit : rounded;
     end
   end
 
@@ -164,8 +185,8 @@ module lpw_pvf_vertex
       vertex_valid <= 1'b0;
       vertex <= '0;
     end else begin
-      vertex_valid <= step[8];
-      if (step[8]) begin
+      vertex_valid <= step[7];
+      if (step[7]) begin
         logic signed [VertexZWidth-1:0] z0;
         z0 = VertexZWidth'((TotalWidth'($signed({offset, 8'd16})) +
                             TotalWidth'(ScaledWidth'(position) << width_shift)) >> RoundBits);
@@ -194,9 +215,10 @@ module lpw_pvf_vertex
 
   // the bits dropped above the rounded mean are zero, and m stays inside the window
   assert property (@(posedge clk) disable iff (!rst_n)
-      step[5] |-> (product >> round_shift) < (ProductWidth'(1) << RoundWidth));
+      step[6] |-> (product >> round_shift) < (ProductWidth'(1) << RoundWidth));
   assert property (@(posedge clk) disable iff (!rst_n)
-      step[7] |-> mean <= MeanWidth'(window - 1'b1) << MeanFracBits);
+      step[7] |-> position - {1'b0, peak_bin, 8'd128} <=
+      PositionWidth'(MeanWidth'(window - 1'b1) << MeanFracBits));
 
   assert property (@(posedge clk) disable iff (!rst_n)
       vertex_valid && vertex.valid |-> vertex.sum != '0 && vertex.sum >= cfg.min_sum);
