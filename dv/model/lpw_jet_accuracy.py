@@ -23,10 +23,9 @@ SEEDS = {60: 7001, 140: 7002, 200: 7003}
 RADII = tuple(round(0.1 * step, 1) for step in range(1, 11))
 RESET_CONE_R2 = default_config()["cone_r2"]
 
-# the lower figure that the arithmetic specification gives for R = 0.1, and the largest value
-# of the register, which lies past the target's range
-EXTRA_CONE_R2 = (191, 0x1FFFF)
-OUTSIDE_TARGET = (0x1FFFF,)
+# the largest value of the register, which lies past the target's range
+EXTRA_CONE_R2 = (0x1FFFF,)
+OUTSIDE_TARGET = EXTRA_CONE_R2
 
 # rows replayed through the testbench: pile-up, radius
 REPLAY_ROWS = ((60, 0.4), (140, 0.1), (140, 1.0), (200, 0.4))

@@ -229,8 +229,8 @@ def jet_axis(sums, seed_eta, seed_phi):
         phi = v + PHI_TURN
     else:
         phi = v
-    if not -1024 <= phi <= 1023:
-        raise ValueError("jet phi %d leaves 11 bits" % phi)
+    if not -PHI_HALF_TURN <= phi < PHI_HALF_TURN:
+        raise ValueError("jet phi %d leaves [-720, 719]" % phi)
     pt = min(total, PT_MAX)
     saturated = total > PT_MAX
     return {"moment_eta": moment_eta, "moment_phi": moment_phi, "exponent": exponent,
