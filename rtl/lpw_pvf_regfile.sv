@@ -35,7 +35,11 @@ module lpw_pvf_regfile
   logic [StrbWidth-1:0] reg_strb;
 
   pvf_cfg_t staged;
+  // the active copy is read here only by the range checks
+  /* verilator lint_off UNUSEDSIGNAL */
   pvf_cfg_t active;
+  /* verilator lint_on UNUSEDSIGNAL */
+  pvf_cfg_t stage_value;
   logic apply_pending;
   logic [SeqWidth-1:0] apply_seq;
   logic apply_seen;
@@ -66,7 +70,6 @@ module lpw_pvf_regfile
   logic write_ok;
   logic apply_ok;
   logic staged_write;
-  logic apply_take;
   logic [DataWidth-1:0] read_data;
 
   assign reg_write = reg_req.write;
@@ -126,63 +129,60 @@ module lpw_pvf_regfile
   assign counter_clear = write_ok && sel_control && reg_wdata[ControlClearBit];
   assign counter_snapshot = write_ok && sel_control && reg_wdata[ControlSnapshotBit];
   assign staged_write = write_ok && sel_staged;
-  assign apply_take = event_start && apply_pending;
 
-  // staged configuration
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      staged <= PvfCfgDefault;
-    end else if (staged_write) begin
-      unique case (reg_addr)
-        AddrHist: begin
-          staged.offset <= reg_wdata[Z0Width-1:0];
-          staged.width_shift <= reg_wdata[HighHalf+:ShiftWidth];
-        end
-        AddrWindow: staged.window <= reg_wdata[WindowWidth-1:0];
-        AddrTrackCut: begin
-          staged.quality_cut <= reg_wdata[QualityWidth-1:0];
-          staged.pt_cut <= reg_wdata[HighHalf+:PtWidth];
-        end
-        AddrPtSaturation: staged.pt_saturation <= reg_wdata[PtWidth-1:0];
-        AddrMinSum: staged.min_sum <= reg_wdata[SumWidth-1:0];
-        AddrRegions: staged.region_last <= reg_wdata[RegionWidth-1:0];
-        AddrEtaBound01: begin
-          staged.eta_bound[0] <= reg_wdata[AbsEtaWidth-1:0];
-          staged.eta_bound[1] <= reg_wdata[HighHalf+:AbsEtaWidth];
-        end
-        AddrEtaBound2: staged.eta_bound[2] <= reg_wdata[AbsEtaWidth-1:0];
-        AddrDzCut01: begin
-          staged.dz_cut[0] <= reg_wdata[DzWidth-1:0];
-          staged.dz_cut[1] <= reg_wdata[HighHalf+:DzWidth];
-        end
-        AddrDzCut23: begin
-          staged.dz_cut[2] <= reg_wdata[DzWidth-1:0];
-          staged.dz_cut[3] <= reg_wdata[HighHalf+:DzWidth];
-        end
-        default: ;
-      endcase
-    end
+  // staged copy with the write's fields
+  always_comb begin
+    stage_value = staged;
+    unique case (reg_addr)
+      AddrHist: begin
+        stage_value.offset = reg_wdata[Z0Width-1:0];
+        stage_value.width_shift = reg_wdata[HighHalf+:ShiftWidth];
+      end
+      AddrWindow: stage_value.window = reg_wdata[WindowWidth-1:0];
+      AddrTrackCut: begin
+        stage_value.quality_cut = reg_wdata[QualityWidth-1:0];
+        stage_value.pt_cut = reg_wdata[HighHalf+:PtWidth];
+      end
+      AddrPtSaturation: stage_value.pt_saturation = reg_wdata[PtWidth-1:0];
+      AddrMinSum: stage_value.min_sum = reg_wdata[SumWidth-1:0];
+      AddrRegions: stage_value.region_last = reg_wdata[RegionWidth-1:0];
+      AddrEtaBound01: begin
+        stage_value.eta_bound[0] = reg_wdata[AbsEtaWidth-1:0];
+        stage_value.eta_bound[1] = reg_wdata[HighHalf+:AbsEtaWidth];
+      end
+      AddrEtaBound2: stage_value.eta_bound[2] = reg_wdata[AbsEtaWidth-1:0];
+      AddrDzCut01: begin
+        stage_value.dz_cut[0] = reg_wdata[DzWidth-1:0];
+        stage_value.dz_cut[1] = reg_wdata[HighHalf+:DzWidth];
+      end
+      AddrDzCut23: begin
+        stage_value.dz_cut[2] = reg_wdata[DzWidth-1:0];
+        stage_value.dz_cut[3] = reg_wdata[HighHalf+:DzWidth];
+      end
+      default: ;
+    endcase
   end
 
-  // An apply performed in the cycle of a first beat waits for the following
-  // event, because the pending flag is still clear in that cycle.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active <= PvfCfgDefault;
-      apply_pending <= 1'b0;
-      apply_seq <= '0;
-      apply_seen <= 1'b0;
-    end else if (apply_take) begin
-      active <= staged;
-      apply_pending <= 1'b0;
-      apply_seq <= event_seq;
-      apply_seen <= 1'b1;
-    end else if (apply_ok) begin
-      apply_pending <= 1'b1;
-    end
-  end
-
-  assign cfg_next = apply_pending ? staged : active;
+  // staged and active copies, applied at the next first beat
+  lpw_staged_config #(
+      .cfg_t(pvf_cfg_t),
+      .DEFAULT(PvfCfgDefault),
+      .SEQ_WIDTH(SeqWidth)
+  ) u_config (
+      .clk(clk),
+      .rst_n(rst_n),
+      .stage_write(staged_write),
+      .stage_value(stage_value),
+      .apply_request(apply_ok),
+      .event_start(event_start),
+      .event_seq(event_seq),
+      .staged(staged),
+      .active(active),
+      .apply_pending(apply_pending),
+      .apply_seq(apply_seq),
+      .apply_seen(apply_seen),
+      .cfg_next(cfg_next)
+  );
 
   // vertex registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -264,17 +264,8 @@ module lpw_pvf_regfile
     else $fatal(1, "lpw_pvf_regfile: BINS must be a power of two from 64 to %0d", MaxBins);
   end
 
-  // staged copy
+  // a refused write leaves the staged copy
   assert property (@(posedge clk) disable iff (!rst_n) reg_valid && refuse |=> $stable(staged));
-  assert property (@(posedge clk) disable iff (!rst_n) !staged_write |=> $stable(staged));
-  assert property (@(posedge clk) disable iff (!rst_n) staged_write |-> !apply_pending);
-
-  // active copy and apply
-  assert property (@(posedge clk) disable iff (!rst_n) !apply_take |=> $stable(active));
-  assert property (@(posedge clk) disable iff (!rst_n) apply_take |=> active == $past(staged));
-  assert property (@(posedge clk) disable iff (!rst_n) apply_take |=> !apply_pending);
-  assert property (@(posedge clk) disable iff (!rst_n) apply_ok |-> !apply_pending);
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(apply_pending) |-> $past(apply_ok));
 
   // both copies stay in the legal range
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -290,7 +281,6 @@ module lpw_pvf_regfile
   // the counters take a snapshot one edge late, when no access is performed
   assert property (@(posedge clk) disable iff (!rst_n) counter_snapshot |=> !reg_valid);
 
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(cfg_next));
   assert property (@(posedge clk) disable iff (!rst_n) reg_valid |-> !$isunknown(reg_rsp.error));
 `endif
 

@@ -40,7 +40,12 @@ module lpw_regfile
   logic [StrbWidth-1:0] reg_strb;
 
   cfg_t staged;
+  // only the bank select of the active copy is read here
+  /* verilator lint_off UNUSEDSIGNAL */
   cfg_t active;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cfg_t stage_value;
+  logic stage_write;
   logic apply_pending;
   logic [SeqWidth-1:0] apply_seq;
   logic apply_seen;
@@ -157,65 +162,67 @@ module lpw_regfile
   assign cdf_write_index = cdf_index;
   assign cdf_write_data = reg_wdata[WeightWidth-1:0];
 
-  // staged configuration
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      staged <= CfgDefault;
-    end else if (write_ok && sel_global_staged) begin
+  // staged copy with the write's fields
+  assign stage_write = write_ok && (sel_global_staged || sel_region_staged);
+
+  always_comb begin
+    stage_value = staged;
+    if (sel_global_staged) begin
       unique case (reg_addr)
-        AddrR0Sq: staged.r0_sq <= reg_wdata[Dr2Width-1:0];
-        AddrRminSq: staged.rmin_sq <= reg_wdata[Dr2Width-1:0];
-        AddrRegions: staged.region_last <= reg_wdata[RegionWidth-1:0];
+        AddrR0Sq: stage_value.r0_sq = reg_wdata[Dr2Width-1:0];
+        AddrRminSq: stage_value.rmin_sq = reg_wdata[Dr2Width-1:0];
+        AddrRegions: stage_value.region_last = reg_wdata[RegionWidth-1:0];
         AddrEtaBound01: begin
-          staged.eta_bound[0] <= reg_wdata[AbsEtaWidth-1:0];
-          staged.eta_bound[1] <= reg_wdata[16+:AbsEtaWidth];
+          stage_value.eta_bound[0] = reg_wdata[AbsEtaWidth-1:0];
+          stage_value.eta_bound[1] = reg_wdata[16+:AbsEtaWidth];
         end
-        AddrEtaBound2: staged.eta_bound[2] <= reg_wdata[AbsEtaWidth-1:0];
-        AddrWindow: staged.window <= reg_wdata[WindowWidth-1:0];
-        AddrChiScale: staged.chi_scale <= reg_wdata[15:0];
-        AddrCdfSelect: staged.cdf_bank <= reg_wdata[0];
+        AddrEtaBound2: stage_value.eta_bound[2] = reg_wdata[AbsEtaWidth-1:0];
+        AddrWindow: stage_value.window = reg_wdata[WindowWidth-1:0];
+        AddrChiScale: stage_value.chi_scale = reg_wdata[15:0];
+        AddrCdfSelect: stage_value.cdf_bank = reg_wdata[0];
         default: ;
       endcase
-    end else if (write_ok && sel_region_staged) begin
+    end else begin
       unique case (region_offset)
         OffsetHist: begin
-          staged.region[region].offset <= reg_wdata[AlphaWidth-1:0];
-          staged.region[region].width_shift <= reg_wdata[16+:ShiftWidth];
+          stage_value.region[region].offset = reg_wdata[AlphaWidth-1:0];
+          stage_value.region[region].width_shift = reg_wdata[16+:ShiftWidth];
         end
-        OffsetMinEntries: staged.region[region].min_entries <= reg_wdata[HistCountWidth-1:0];
+        OffsetMinEntries: stage_value.region[region].min_entries = reg_wdata[HistCountWidth-1:0];
         OffsetFallback: begin
-          staged.region[region].fallback_median <= reg_wdata[AlphaWidth-1:0];
-          staged.region[region].fallback_rms <= reg_wdata[31:16];
+          stage_value.region[region].fallback_median = reg_wdata[AlphaWidth-1:0];
+          stage_value.region[region].fallback_rms = reg_wdata[31:16];
         end
-        OffsetRmsFloor: staged.region[region].rms_floor <= reg_wdata[15:0];
+        OffsetRmsFloor: stage_value.region[region].rms_floor = reg_wdata[15:0];
         OffsetCuts: begin
-          staged.region[region].weight_cut <= reg_wdata[WeightWidth-1:0];
-          staged.region[region].pt_cut <= reg_wdata[16+:PtWidth];
+          stage_value.region[region].weight_cut = reg_wdata[WeightWidth-1:0];
+          stage_value.region[region].pt_cut = reg_wdata[16+:PtWidth];
         end
         default: ;
       endcase
     end
   end
 
-  // apply at the next first beat; an apply performed with a first beat waits
-  // for the following one because the pending flag is still clear in that cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active <= CfgDefault;
-      apply_pending <= 1'b0;
-      apply_seq <= '0;
-      apply_seen <= 1'b0;
-    end else if (event_start && apply_pending) begin
-      active <= staged;
-      apply_pending <= 1'b0;
-      apply_seq <= event_seq;
-      apply_seen <= 1'b1;
-    end else if (apply_ok) begin
-      apply_pending <= 1'b1;
-    end
-  end
-
-  assign cfg_next = apply_pending ? staged : active;
+  // staged and active copies, applied at the next first beat
+  lpw_staged_config #(
+      .cfg_t(cfg_t),
+      .DEFAULT(CfgDefault),
+      .SEQ_WIDTH(SeqWidth)
+  ) u_config (
+      .clk(clk),
+      .rst_n(rst_n),
+      .stage_write(stage_write),
+      .stage_value(stage_value),
+      .apply_request(apply_ok),
+      .event_start(event_start),
+      .event_seq(event_seq),
+      .staged(staged),
+      .active(active),
+      .apply_pending(apply_pending),
+      .apply_seq(apply_seq),
+      .apply_seen(apply_seen),
+      .cfg_next(cfg_next)
+  );
 
   // statistics readback
   always_ff @(posedge clk or negedge rst_n) begin
@@ -295,13 +302,9 @@ module lpw_regfile
   assign reg_rsp.rdata = read_data;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) apply_ok |-> !apply_pending);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      write_ok && (sel_global_staged || sel_region_staged) |-> !apply_pending);
   assert property (@(posedge clk) disable iff (!rst_n)
       apply_pending |-> cdf_valid[staged.cdf_bank]);
   assert property (@(posedge clk) disable iff (!rst_n) cdf_write |=> !reg_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(cfg_next));
   assert property (@(posedge clk) disable iff (!rst_n) reg_valid |-> !$isunknown(reg_rsp.error));
 `endif
 

@@ -6,6 +6,7 @@ rtl/lpw_reset_sync.sv
 rtl/lpw_apb_port.sv
 rtl/lpw_apb_bridge.sv
 rtl/lpw_apb_core.sv
+rtl/lpw_staged_config.sv
 rtl/lpw_regfile.sv
 rtl/lpw_cdf_banks.sv
 rtl/lpw_counter.sv
