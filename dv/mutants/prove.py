@@ -107,13 +107,20 @@ def main():
     parser.add_argument("ids", nargs="*", help="mutant ids, every claim if none")
     parser.add_argument("--build", type=Path, default=run.ROOT / "build" / "mutants")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--block", default="lpw", choices=["lpw", "pvf", "jet"],
+                        help="the block whose table holds the mutants")
     args = parser.parse_args()
 
-    rows = {row["id"]: row for row in run.read_rows(run.TABLE, run.COLUMNS)}
+    table = run.TABLE if args.block == "lpw" else run.HERE / f"{args.block}_mutants.tsv"
+    rows = {row["id"]: row for row in run.read_rows(table, run.COLUMNS)}
     claims = read_claims()
     failed = 0
+    prefix = {"lpw": "m", "pvf": "p", "jet": "j"}[args.block]
     for mutant, claim in claims.items():
         if args.ids and mutant not in args.ids:
+            continue
+        # the claims of all blocks share one file, and each block's ids have their own letter
+        if not args.ids and not re.fullmatch(rf"{prefix}\d+", mutant):
             continue
         if mutant not in rows:
             print(f"{mutant}  not in the table")

@@ -54,16 +54,28 @@ def read_waivers(path=WAIVERS):
     return waivers
 
 
+# folder of the top-level tests, file list and testbench of each block that runs them
+TOP_LEVEL = {
+    "pvf": ("dv/pvf", "lpw_pvf.f", "pvf_top"),
+    "jet": ("dv/jet", "lpw_jet.f", "jet_top"),
+}
+
+
+def top_block(test):
+    """The block of a top-level test, such as pvf for dv/pvf/pvf_mixed, or None for a unit test."""
+    folder = Path(test).parent.as_posix()
+    return next((block for block, (place, _, _) in TOP_LEVEL.items() if place == folder), None)
+
+
 def top_level(test):
-    """The name of a top-level test of the primary-vertex finder, such as dv/pvf/pvf_mixed, or None."""
-    path = Path(test)
-    return path.name if path.parent.as_posix() == "dv/pvf" else None
+    """The name of a top-level test, such as pvf_mixed for dv/pvf/pvf_mixed, or None."""
+    return Path(test).name if top_block(test) else None
 
 
 def copy_tree(destination, test):
     """Copy the work tree without build output, version control or other units' tests.
 
-    A top-level test keeps only its own line of dv/pvf/tests.txt.
+    A top-level test keeps only its own line of its block's tests.txt.
     """
     if destination.exists():
         shutil.rmtree(destination)
@@ -80,7 +92,7 @@ def copy_tree(destination, test):
     shutil.copytree(ROOT, destination, ignore=ignore, symlinks=True)
     name = top_level(test)
     if name:
-        tests = destination / "dv" / "pvf" / "tests.txt"
+        tests = destination / TOP_LEVEL[top_block(test)][0] / "tests.txt"
         kept = [line for line in tests.read_text().splitlines() if line.split()[:1] == [name]]
         tests.write_text("".join(line + "\n" for line in kept))
 
@@ -115,7 +127,8 @@ def plant(copy, row):
 def rtl_files(copy, test):
     """The design files of a test's file list, for the elaboration check."""
     files = []
-    source = copy / "rtl" / "lpw_pvf.f" if top_level(test) else copy / "dv" / "unit" / Path(test).name / "tb.f"
+    block = top_block(test)
+    source = copy / "rtl" / TOP_LEVEL[block][1] if block else copy / "dv" / "unit" / Path(test).name / "tb.f"
     for entry in source.read_text().split():
         if entry.startswith("rtl/") and entry.endswith((".sv", ".v")):
             files.append(entry)
@@ -133,21 +146,23 @@ def run_test(copy, test, seeds, timeout):
     """Run one test in a copy and return its outcome and a detail."""
     environment = dict(os.environ, KNOWN_FAILURES=os.devnull)
     name = top_level(test)
+    block = top_block(test)
     if name:
         # a top-level test runs once, on the seed of its line
-        command = ["make", "--no-print-directory", "-C", str(copy), "test-top", "TEST_BLOCKS=pvf", "JOBS=1",
+        command = ["make", "--no-print-directory", "-C", str(copy), "test-top", f"TEST_BLOCKS={block}", "JOBS=1",
                    f"TEST_TIMEOUT={timeout}"]
         seeds = "top"
     else:
+        # the copy holds only the row's unit test, so naming every block runs that test alone
         command = ["make", "--no-print-directory", "-C", str(copy), "test-unit", f"UNIT_SEEDS={seeds}",
-                   "TEST_BLOCKS=lpw pvf", "JOBS=1", f"TEST_TIMEOUT={timeout}"]
+                   "TEST_BLOCKS=lpw pvf jet", "JOBS=1", f"TEST_TIMEOUT={timeout}"]
     try:
         subprocess.run(command, env=environment, capture_output=True, text=True, timeout=timeout + 120)
     except subprocess.TimeoutExpired:
         return TIMEOUT, f"make ran past {timeout + 120} s"
 
     # a testbench that printed anything has been built and has run
-    bench = "pvf_top" if name else test
+    bench = TOP_LEVEL[block][2] if name else test
     ran = re.compile(rf"\btb_{bench}(:|\.(?!sv\b)\w)")
     outcomes = []
     for seed in seeds.split():
@@ -220,9 +235,10 @@ def baseline(test, args):
     """Run a test on an unchanged copy, so that a failure is known to come from the mutant."""
     name = top_level(test)
     if name:
-        listed = [line.split()[:1] for line in (ROOT / "dv" / "pvf" / "tests.txt").read_text().splitlines()]
+        tests = Path(TOP_LEVEL[top_block(test)][0]) / "tests.txt"
+        listed = [line.split()[:1] for line in (ROOT / tests).read_text().splitlines()]
         if [name] not in listed:
-            return False, f"{name} is not in dv/pvf/tests.txt"
+            return False, f"{name} is not in {tests.as_posix()}"
     elif not (ROOT / "dv" / "unit" / test / "tb.f").exists():
         return False, "no tb.f"
     copy = args.build / f"baseline-{name or test}"
@@ -283,8 +299,8 @@ def main():
     parser.add_argument("--seeds", default="1")
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit of one test, s")
     parser.add_argument("--build", type=Path, default=ROOT / "build" / "mutants")
-    parser.add_argument("--block", default="lpw", choices=["lpw", "pvf"],
-                        help="the block whose table runs, lpw or pvf")
+    parser.add_argument("--block", default="lpw", choices=["lpw", "pvf", "jet"],
+                        help="the block whose table runs, lpw, pvf or jet")
     parser.add_argument("--table", type=Path, default=None)
     parser.add_argument("--results", type=Path, default=None)
     parser.add_argument("--keep", action="store_true", help="keep the copies of killed mutants")
