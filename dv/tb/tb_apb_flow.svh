@@ -1,4 +1,8 @@
 localparam int AccessTimeout = 2000;
+localparam logic [11:0] ApplyEventAddr = 12'h00C;
+// clk cycles from the first beat of the last event that can take a timed apply to the read of
+// APPLY_EVENT
+localparam int ApplySettleCycles = 4;
 
 int unsigned state;
 bit busy;
@@ -76,6 +80,21 @@ task automatic access (bit write, logic [11:0] addr, logic [31:0] data, logic [3
   busy = 0;
 endtask
 
+// edges at which the last completed write can have been performed, one edge once the
+// timed applies have fixed the delay
+task automatic performed_window(output longint first, output longint last);
+  first = window_first;
+  last  = window_last;
+  if (perform_delay_known() && !abandoned && pready_rose) begin
+    first = window_first + perform_delay_low;
+    last  = first;
+    check(first <= window_last, $sformatf(
+          "write performed %0d edges after its setup phase, after the rise of pready",
+          perform_delay_low
+          ));
+  end
+endtask
+
 task automatic gap();
   repeat (next_random(state) % 4) @(posedge pclk);
   #(Hold);
@@ -94,7 +113,7 @@ endtask
 task automatic perform(int i);
   bit write;
   bit expect_err;
-  write = stim[i].kind == RecWrite;
+  write = stim[i].kind inside {RecWrite, RecWriteAt};
   access (write, stim[i].addr, stim[i].data, 4'hF, i);
   if (abandoned) begin
     cover_hit("apb_reset_in_flight");
@@ -131,8 +150,11 @@ task automatic perform(int i);
     snapshots_done++;
   end
   if (!read_err && write && stim[i].addr == AddrControl && stim[i].data[1]) begin
+    longint first;
+    longint last;
+    performed_window(first, last);
     cover_hit("counter_clear");
-    clear_performed(window_first, window_last);
+    clear_performed(first, last);
   end
 endtask
 
@@ -189,6 +211,67 @@ task automatic in_flight(int i);
   end
 endtask
 
+// A write whose setup phase starts on the first pclk edge IDLE cycles after the first beat of
+// the event before it. Events after it do not wait for it. A snapshot or clear is read back as
+// a K record is, and an apply by a read of APPLY_EVENT once the two events after it have
+// opened, or the one event before the next APB record.
+task automatic timed_write(int i);
+  realtime due;
+  string where;
+  counter_vec_t value;
+  logic [31:0] data;
+  bit ok;
+  bit err;
+  int last_open;
+  int opened;
+  timed_apply_t result;
+  where = $sformatf("stim line %0d", stim[i].line);
+  if (prev_event[i] < 0) begin
+    fail($sformatf("%s: a timed write needs an event before it", where));
+    return;
+  end
+  wait (upstream_done > prev_event[i] + 1);
+  due = first_beat_time[prev_event[i]] + stim[i].idle * clk_period_ns;
+  check($realtime <= due, $sformatf(
+        "%s: write due %0.3f ns after the first beat, the host was free only after %0.3f ns",
+        where,
+        due - first_beat_time[prev_event[i]],
+        $realtime - first_beat_time[prev_event[i]]
+        ));
+  if ($realtime < due) #(due - $realtime);
+  @(posedge pclk);
+  #(Hold);
+  if (stim[i].addr == AddrControl && stim[i].data[2:0] inside {3'b010, 3'b100, 3'b110}) begin
+    check(perform_delay_known(), $sformatf(
+          "%s: timed counter write before the timed applies have fixed the perform delay", where));
+    counters_access(stim[i].data, i, where, 1, value, ok);
+    return;
+  end
+
+  perform(i);
+  if (abandoned || read_err || stim[i].addr != AddrControl || !stim[i].data[0]) return;
+  result.record = i;
+  result.line = stim[i].line;
+  result.first = window_first;
+  result.last = window_last;
+  last_open = -1;
+  opened = 0;
+  for (int j = i + 1; j < stim.size() && stim[j].kind inside {RecEvent, RecBeat}; j++) begin
+    if (stim[j].kind == RecEvent && opened < 2) begin
+      last_open = j;
+      opened++;
+    end
+  end
+  if (last_open >= 0) wait (upstream_done > last_open + 1);
+  repeat (ApplySettleCycles) @(posedge clk);
+  @(posedge pclk);
+  #(Hold);
+  read(ApplyEventAddr, data, err);
+  result.read_err = err;
+  result.apply_event = data;
+  timed_applies.push_back(result);
+endtask
+
 task automatic run_records();
   for (int i = 0; i < stim.size(); i++) begin
     case (stim[i].kind)
@@ -216,6 +299,7 @@ task automatic run_records();
         gap();
         counter_record(i);
       end
+      RecWriteAt: timed_write(i);
       RecResetCore, RecResetApb: begin
         in_flight(i);
         wait (reset_state.exists(i) && reset_state[i] >= 2);
@@ -261,8 +345,7 @@ task automatic counters_access(logic [31:0] control, int record, string where, b
   if (record >= 0) apb_started = record + 1;
   if (control != 0) begin
     access (1, AddrControl, control, 4'hF, record);
-    first = window_first;
-    last  = window_last;
+    performed_window(first, last);
     check(!abandoned && !read_err, $sformatf("%s: CONTROL write %0h refused", where, control));
     if (abandoned || read_err) return;
     check(pready_rose, $sformatf("%s: pready did not rise to complete the CONTROL write", where));

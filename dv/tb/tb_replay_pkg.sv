@@ -11,7 +11,8 @@ package tb_replay_pkg;
     RecDrain,
     RecResetCore,
     RecResetApb,
-    RecCounters
+    RecCounters,
+    RecWriteAt
   } rec_kind_e;
 
   typedef struct {
@@ -64,6 +65,38 @@ package tb_replay_pkg;
   realtime apb_setup_time;
   longint last_event_edge;
 
+  // first beat of every event, by the stim index of its E record
+  realtime first_beat_time[int];
+
+  // an apply placed at a chosen cycle, and the APPLY_EVENT read after the events that can take it
+  typedef struct {
+    int record;
+    int line;
+    longint first;
+    longint last;
+    bit read_err;
+    logic [31:0] apply_event;
+  } timed_apply_t;
+
+  timed_apply_t timed_applies[$];
+
+  // a timed apply, by the edges around the event that took it
+  typedef struct {
+    int line;
+    longint first;
+    longint before_t0;
+    longint before_last;
+    longint taker_t0;
+  } placed_apply_t;
+
+  placed_apply_t placed_applies[$];
+
+  // clk edges from the start of a write's setup phase to the edge at which the core performs
+  // it, narrowed by the timed applies while pclk runs at the period of clk
+  longint perform_delay_low = 0;
+  longint perform_delay_high = 64'h7FFF_FFFF;
+  bit perform_delay_failed = 0;
+
   // results
   int checks_passed;
   int checks_failed;
@@ -110,6 +143,90 @@ package tb_replay_pkg;
 
   function automatic void cover_declare(string name);
     if (!cover_count.exists(name)) cover_count[name] = 0;
+  endfunction
+
+  function automatic bit perform_delay_known();
+    return !perform_delay_failed && perform_delay_low == perform_delay_high;
+  endfunction
+
+  function automatic void perform_delay_bound(longint low, longint high, string where);
+    if (low > perform_delay_low) perform_delay_low = low;
+    if (high < perform_delay_high) perform_delay_high = high;
+    if (perform_delay_low > perform_delay_high && !perform_delay_failed) begin
+      perform_delay_failed = 1;
+      fail($sformatf(
+           "%s: performed %0d to %0d edges after its setup phase, so no one delay fits every write",
+           where,
+           low,
+           high
+           ));
+    end
+  endfunction
+
+  // An apply performed at an edge is taken by the first event to open after that edge. Of the
+  // events that the edges of the window give, the one that APPLY_EVENT names took it, or -1.
+  // t0 and last_edge hold the first and last beat edges of the events 0 to count - 1 of the
+  // epoch. With pclk at the period of clk the core performs every write the same number of
+  // edges after its setup phase, and the event that took it narrows that number.
+  function automatic int apply_taker(timed_apply_t apply, ref longint t0[int],
+                                     ref longint last_edge[int], input int count);
+    string where;
+    bit possible[int];
+    int taker;
+    longint low;
+    where = $sformatf("apply of stim line %0d", apply.line);
+    check(!apply.read_err && apply.apply_event[16], $sformatf(
+          "%s: APPLY_EVENT reads %08h err %0d", where, apply.apply_event, apply.read_err));
+    for (longint at = apply.first; at <= apply.last; at++) begin
+      int next;
+      next = -1;
+      for (int e = count - 1; e >= 0 && t0[e] > at; e--) next = e;
+      if (next >= 0) possible[next] = 1;
+    end
+    taker = -1;
+    foreach (possible[e]) if (16'(e) == apply.apply_event[15:0]) taker = e;
+    if (taker < 0) begin
+      fail($sformatf(
+           "%s: APPLY_EVENT names event %0d, which no edge from %0d to %0d leads to",
+           where,
+           apply.apply_event[15:0],
+           apply.first,
+           apply.last
+           ));
+      return -1;
+    end
+    $display("%t %s, setup at edge %0d, taken by event %0d of edge %0d", $realtime, where,
+             apply.first, taker, t0[taker]);
+
+    low = taker > 0 && t0[taker-1] > apply.first ? t0[taker-1] - apply.first : 0;
+    if (longint'(pclk_period_ns * 1000.0) == clk_period_ps)
+      perform_delay_bound(low, t0[taker] - 1 - apply.first, where);
+    placed_applies.push_back('{apply.line, apply.first, taker > 0 ? t0[taker-1] : -2,
+                             taker > 0 && last_edge.exists(taker - 1) ? last_edge[taker-1] : -2,
+                             t0[taker]});
+    return taker;
+  endfunction
+
+  // perform edges of the timed applies against the nearest first and last beats, once the
+  // delay is known
+  function automatic void apply_covers();
+    longint at;
+    if (timed_applies.size() == 0) return;
+    check(perform_delay_known(), $sformatf(
+          "timed applies leave the perform delay between %0d and %0d edges",
+          perform_delay_low,
+          perform_delay_high
+          ));
+    if (!perform_delay_known()) return;
+    foreach (placed_applies[p]) begin
+      at = placed_applies[p].first + perform_delay_low;
+      if (at == placed_applies[p].taker_t0 - 1) cover_hit("apply_at_first_beat_minus_1");
+      if (at == placed_applies[p].before_t0) cover_hit("apply_at_first_beat");
+      if (at == placed_applies[p].before_t0 + 1) cover_hit("apply_at_first_beat_plus_1");
+      if (at == placed_applies[p].before_last - 1) cover_hit("apply_at_last_beat_minus_1");
+      if (at == placed_applies[p].before_last) cover_hit("apply_at_last_beat");
+      if (at == placed_applies[p].before_last + 1) cover_hit("apply_at_last_beat_plus_1");
+    end
   endfunction
 
   // xorshift32, so both simulators draw the same traffic from one seed
@@ -162,6 +279,11 @@ package tb_replay_pkg;
     int last_counters;
     int items;
     stim_rec_t rec;
+    string words[$];
+    stim_rec_t body[$];
+    int repeats;
+    int body_events;
+    bit in_body;
 
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -170,6 +292,9 @@ package tb_replay_pkg;
     end
     epoch = 0;
     line_number = 0;
+    in_body = 0;
+    repeats = 0;
+    body_events = 0;
     while (!$feof(
         fd
     )) begin
@@ -199,6 +324,13 @@ package tb_replay_pkg;
         "W": begin
           rec.kind = RecWrite;
           items = $sscanf(line, "%s %h %h %d", token, rec.addr, rec.data, rec.err) - 3;
+          split_words(line, words);
+          if (words.size() == 6 && words[4] == "at" && words[5].atoi() >= 0) begin
+            rec.kind = RecWriteAt;
+            rec.idle = words[5].atoi();
+          end else if (words.size() != 4) begin
+            items = 0;
+          end
         end
         "R": begin
           rec.kind = RecRead;
@@ -239,7 +371,33 @@ package tb_replay_pkg;
           // only a snapshot numbers the write that a reset meets
           if (rec.cycles > 0 && !rec.data[2]) items = 0;
         end
+        // records up to "L end" are replayed COUNT times, each E record counting on
+        "L": begin
+          split_words(line, words);
+          if (words.size() == 2 && words[1] == "end" && in_body) begin
+            for (int r = 0; r < repeats; r++) begin
+              foreach (body[b]) begin
+                rec = body[b];
+                if (rec.kind == RecEvent) rec.seq += r * body_events;
+                stim.push_back(rec);
+              end
+            end
+            in_body = 0;
+            continue;
+          end
+          if (words.size() == 2 && !in_body && words[1].atoi() > 0) begin
+            repeats = words[1].atoi();
+            body.delete();
+            body_events = 0;
+            in_body = 1;
+            continue;
+          end
+        end
         "X": begin
+          if (in_body) begin
+            fail($sformatf("%s:%0d: a reset inside a repeated block", path, line_number));
+            continue;
+          end
           items = $sscanf(line, "%s %s %d", token, which, rec.cycles) - 2;
           // both resets together behave as a core reset
           if (which == "core" || (both_allowed && which == "both")) begin
@@ -258,9 +416,15 @@ package tb_replay_pkg;
         fail($sformatf("%s:%0d: cannot parse '%s'", path, line_number, line));
         continue;
       end
-      stim.push_back(rec);
+      if (in_body) begin
+        body.push_back(rec);
+        if (rec.kind == RecEvent) body_events++;
+      end else begin
+        stim.push_back(rec);
+      end
     end
     $fclose(fd);
+    if (in_body) fail($sformatf("%s: repeated block without its 'L end'", path));
     epochs = epoch + 1;
 
     // the last record of each stream before every record

@@ -56,6 +56,7 @@ module tb_upstream
           offer(stim[i].beat, stim[i].last, taken);
           if (!taken)
             fail($sformatf("stim line %0d: beat abandoned by a core reset", stim[i].line));
+          else if (i > 0 && stim[i-1].kind == RecEvent) first_beat_time[i-1] = $realtime - Hold;
         end
         RecDrain: begin
           tvalid = 1'b0;
