@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import copy
 import os
 import sys
 
@@ -14,8 +15,8 @@ from lpw_pvf_model import (ADDR_APPLY_EVENT, ADDR_CONTROL, ADDR_DZ_CUT01,  # noq
                            ADDR_ID, ADDR_MIN_SUM, ADDR_PT_SATURATION, ADDR_REGIONS,
                            ADDR_SNAPSHOT_SEQ, ADDR_STATUS, ADDR_TRACK_CUT, ADDR_VERTEX,
                            ADDR_VERTEX_EVENT, ADDR_VERTEX_SUM, ADDR_WINDOW, APPLY, CLEAR,
-                           COUNTERS, DROP_DEPENDENT, SLOT_CYCLES, SNAPSHOT, STAGED,
-                           TIME_RETIRE, Block, beat_cycles, find_vertex)
+                           COUNTERS, DROP_DEPENDENT, SEQ_MASK, SLOT_CYCLES, SNAPSHOT,
+                           STAGED, TIME_RETIRE, Block, beat_cycles, find_vertex)
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 CASES_DIR = os.path.join(ROOT, "dv", "tests", "cases")
@@ -50,6 +51,7 @@ class Case:
         self.results = []
         self.flight = []
         self.apb_since_beat = False
+        self.apply_event_known = True
 
     @property
     def tracks(self):
@@ -75,6 +77,8 @@ class Case:
         return err
 
     def read(self, address, allow_drop_dependent=False):
+        if address == ADDR_APPLY_EVENT and not self.apply_event_known:
+            raise AssertionError("%s: APPLY_EVENT depends on the timing of an apply" % self.name)
         name = next((n for n, a in COUNTERS.items() if a == address), None)
         if name in DROP_DEPENDENT and not allow_drop_dependent:
             raise AssertionError("%s depends on drops" % name)
@@ -87,6 +91,11 @@ class Case:
 
     def configure(self, **fields):
         """stage the named configuration fields and apply them"""
+        self.stage(**fields)
+        self.apply()
+
+    def stage(self, **fields):
+        """write the named configuration fields to the staged registers"""
         cfg = self.block.staged
         merged = {key: (list(value) if isinstance(value, list) else value)
                   for key, value in cfg.items()}
@@ -114,7 +123,6 @@ class Case:
             writes.append((ADDR_DZ_CUT23, pair_value(cut[2], cut[3])))
         for address, value in writes:
             self.write(address, value, 0)
-        self.apply()
 
     def _timing(self, beats, idle, group):
         last = beat_cycles(beats)[-1]
@@ -134,6 +142,14 @@ class Case:
         result = self.block.event(event_beats)
         self.stim.append("E %d %d" % (self.events, idle))
         lines = self._beats(event_beats)
+        group = self._group(result, lines)
+        self.expect.append(group)
+        self._timing(event_beats, idle, group)
+        self.events += 1
+        self.results.append(result)
+        return result
+
+    def _group(self, result, lines):
         group = ["O %d %d %d %d %d" % (self.events, result["seq"], int(result["truncated"]),
                                       int(result["overlong"]), len(result["words"]))]
         vertex = result["vertex"]
@@ -145,10 +161,56 @@ class Case:
                                               result["filled"], result["outside"],
                                               result["flagged"], int(not vertex["valid"])))
         group += ["A %d %d" % (lines[number], amount) for number, amount in result["discarded"]]
+        return group
+
+    def timed_write(self, address, data, idle):
+        """a write that starts idle cycles after the first beat of the event before it; the
+        caller brings the model up to date, because only it knows which event meets the write"""
+        line = len(self.stim) + 1
+        self.stim.append("W %03x %08x 0 at %d" % (address, data & 0xFFFFFFFF, idle))
+        self.apb_since_beat = True
+        return line
+
+    def apply_at(self, idle):
+        return self.timed_write(ADDR_CONTROL, APPLY, idle)
+
+    def event_either(self, line, words):
+        """the first event after the timed apply of stim line line, which takes it if the core
+        performs it before the event's first beat, and else leaves it to the next event"""
+        event_beats = ev.pack(words)
+        taken = copy.deepcopy(self.block)
+        if taken.apb_write(ADDR_CONTROL, APPLY):
+            raise AssertionError("%s: timed apply refused" % self.name)
+        early = taken.event(event_beats)
+        late = self.block.event(event_beats)
+        if self.block.apb_write(ADDR_CONTROL, APPLY):
+            raise AssertionError("%s: timed apply refused" % self.name)
+        self.stim.append("E %d 0" % self.events)
+        lines = self._beats(event_beats)
+        early_group = self._group(early, lines)
+        late_group = self._group(late, lines)
+        if early_group[1:] == late_group[1:]:
+            raise AssertionError("%s: event %d leaves the same output under both configurations"
+                                 % (self.name, self.events))
+        group = ["Y %d %d" % (line, early["seq"])] + early_group
+        group += ["Y %d %d" % (line, (late["seq"] + 1) & SEQ_MASK)] + late_group
         self.expect.append(group)
-        self._timing(event_beats, idle, group)
+        self._timing(event_beats, 0, group)
         self.events += 1
-        self.results.append(result)
+        self.results.append(late)
+        # which of the two the block gives is known only at run time
+        self.block.counters_known = False
+        self.apply_event_known = False
+        return late
+
+    def event_taking(self, line, words):
+        """an event that must take the timed apply of stim line line"""
+        if self.block.apb_write(ADDR_CONTROL, APPLY):
+            raise AssertionError("%s: timed apply refused" % self.name)
+        seq = self.block.seq
+        result = self.event(words)
+        self.expect[-1][:0] = ["Y %d %d" % (line, seq)]
+        self.apply_event_known = False
         return result
 
     def partial_event(self, words, idle=0):
@@ -159,6 +221,31 @@ class Case:
         self._beats(event_beats)
         self._timing(event_beats, idle, None)
         self.events += 1
+
+    def repeat_event(self, count, words):
+        """count copies of one event, written once between L records; the model runs every
+        copy, and each must leave the same records but for its event and sequence numbers"""
+        event_beats = ev.pack(words)
+        if len(event_beats) > 1:
+            raise ValueError("a repeated event must be one beat")
+        first = self.events
+        template = None
+        for number in range(count):
+            result = self.block.event(event_beats)
+            group = self._group(result, [len(self.stim) + 3])
+            if template is None:
+                template = group
+            elif group[1:] != template[1:] or group[0].split()[3:] != template[0].split()[3:]:
+                raise AssertionError("%s: repeated event %d differs from the first"
+                                     % (self.name, number))
+            self._timing(event_beats, 0, None)
+            self.events += 1
+            self.results.append(result)
+        self.stim.append("L %d" % count)
+        self.stim.append("E %d 0" % first)
+        self._beats(event_beats)
+        self.stim.append("L end")
+        self.expect.append(["L %d" % count] + template + ["L end"])
 
     def snapshot(self, clear=False):
         return self.write(ADDR_CONTROL, SNAPSHOT | (CLEAR if clear else 0), 0)
@@ -210,6 +297,7 @@ class Case:
         self.expect.append("X")
         self.flight = []
         self.apb_since_beat = False
+        self.apply_event_known = True
 
     def reset_apb(self, cycles):
         self.block.reset_apb()
@@ -908,6 +996,79 @@ def case_reduced(case):
             random_retune(case, wide=True)
 
 
+# apply and snapshot timing: a first beat 86 cycles after the anchor's, a last beat 15 cycles
+# after the event's first, and a retire edge at 166. Each sweep moves the write's setup phase
+# one cycle at a time from 11 cycles to 1 cycle before that edge, so that the write is
+# performed from a few edges before it to a few after it for a delay of 4 to 8 edges from the
+# setup phase to the perform edge.
+SWEEP_LEAD = range(11, 0, -1)
+LONG_EVENT_TRACKS = 32
+TIMING_CHANGES = ({"quality_cut": 4, "pt_cut": 30}, {"quality_cut": 1, "pt_cut": 8})
+
+
+def timing_tracks(case, count):
+    """tracks of mixed quality and pt near z0 0, whose vertex both cut settings move"""
+    rng = case.rng
+    return [ev.track(rng, int(rng.integers(8, 60)), int(rng.integers(-600, 600)),
+                     int(rng.integers(-40, 40)), int(rng.integers(0, 8))) for _ in range(count)]
+
+
+def first_beat_sweep(case):
+    case.comment("applies from before to after the first beat of the event after them")
+    case.event(timing_tracks(case, 2))
+    for number, lead in enumerate(SWEEP_LEAD):
+        case.stage(**TIMING_CHANGES[number % 2])
+        line = case.apply_at(SLOT_CYCLES - lead)
+        case.event_either(line, timing_tracks(case, 16))
+        case.event(timing_tracks(case, 2))
+
+
+def last_beat_sweep(case):
+    case.comment("applies from before to after the last beat of the event before them")
+    last = LONG_EVENT_TRACKS // 2 - 1
+    for number, lead in enumerate(SWEEP_LEAD):
+        case.stage(**TIMING_CHANGES[number % 2])
+        case.event(timing_tracks(case, LONG_EVENT_TRACKS))
+        line = case.apply_at(last - lead)
+        case.event_taking(line, timing_tracks(case, 16))
+
+
+def case_apply_timing(case):
+    first_beat_sweep(case)
+    last_beat_sweep(case)
+    case.drain()
+
+
+def case_retire_edge(case):
+    first_beat_sweep(case)
+    case.comment("snapshots from before to after the retire edge of the event before them")
+    for lead in SWEEP_LEAD:
+        case.event(timing_tracks(case, 12))
+        case.block.snapshot_in_traffic("snap")
+        case.timed_write(ADDR_CONTROL, SNAPSHOT, TIME_RETIRE - lead)
+        case.event(timing_tracks(case, 2))
+        case.event(timing_tracks(case, 2))
+    case.drain()
+    case.read(ADDR_SNAPSHOT_SEQ)
+
+
+def case_seq_wrap(case):
+    rng = case.rng
+    case.configure(window=2, dz_cut=[60, 60, 60, 60])
+    case.event(cluster(rng, 6, 300, 10))
+    case.comment("one-beat events up to sequence number 65535 and past the wrap to 0")
+    case.repeat_event(1 << 16, [ev.track(rng, 120, 40, 310, 7), ev.track(rng, 90, -80, 305, 6)])
+    case.event(cluster(rng, 9, -200, 15))
+    case.configure(window=4)
+    case.event(cluster(rng, 12, 100, 20))
+    case.event(cluster(rng, 5, 700, 5))
+    case.drain()
+    case.read(ADDR_APPLY_EVENT)
+    case.snapshot()
+    for name in ("EVENTS_IN", "EVENTS_NO_VERTEX", "TRACKS_IN", "TRACKS_FILLED", "TRACKS_FLAGGED"):
+        case.read(COUNTERS[name])
+
+
 CASES = [
     ("smoke", 1, case_smoke, {}),
     ("full_rate", 2, case_full_rate, {}),
@@ -930,6 +1091,9 @@ CASES = [
     ("snapshot_reset", 27, case_snapshot_reset, {}),
     ("reduced", 26, case_reduced, {"tracks": 32, "bins": 64}),
     ("reduced_16x64", 27, case_reduced, {"tracks": 16, "bins": 64}),
+    ("apply_timing", 29, case_apply_timing, {}),
+    ("retire_edge", 30, case_retire_edge, {}),
+    ("seq_wrap", 31, case_seq_wrap, {}),
 ]
 
 

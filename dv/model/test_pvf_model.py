@@ -237,14 +237,15 @@ def test_balance_over_mixed():
 
 def test_case_records():
     patterns = {
-        "E": r"E \d+ \d+", "B": r"B \d+ [01] [0-9a-f]{32}", "W": r"W [0-9a-f]{3} [0-9a-f]{8} [01]",
+        "E": r"E \d+ \d+", "B": r"B \d+ [01] [0-9a-f]{32}",
+        "W": r"W [0-9a-f]{3} [0-9a-f]{8} [01]( at \d+)?", "Y": r"Y \d+ \d+", "L": r"L (\d+|end)",
         "R": r"R [0-9a-f]{3} [0-9a-f]{8} [01]", "D": r"D", "X": r"X|X (core|apb) \d+",
         "K": r"K (snap|clear|zero|hold) \d+( apb \d+ \d+)?", "O": r"O \d+ \d+ [01] [01] \d+",
         "V": r"V [01] -?\d+ \d+ \d+ \d+ \d+", "T": r"T [0-9a-f]{16}",
         "C": r"C \d+ \d+ \d+ \d+ \d+ [01]", "A": r"A \d+ \d+"}
     with tempfile.TemporaryDirectory() as directory:
         for name, seed, build, size in cases.CASES:
-            if name not in ("mixed", "resets", "reduced"):
+            if name not in ("mixed", "resets", "reduced", "apply_timing"):
                 continue
             case = cases.Case("pvf_" + name, seed, **size)
             build(case)
@@ -262,6 +263,47 @@ def test_case_records():
             for line in expect:
                 if line.startswith("A "):
                     assert stim[int(line.split()[1]) - 1].startswith("B ")
+
+
+def test_sequence_wrap():
+    block = Block()
+    block.seq = 0xFFFF
+    first = one_event(block, [make_track(40, 0, 100, 7)])
+    second = one_event(block, [make_track(40, 0, 100, 7)])
+    assert (first["seq"], second["seq"]) == (0xFFFF, 0)
+    assert first["beats"][0][1] == 0xFFFF | 1 << 18 and second["beats"][0][1] == 1 << 18
+
+
+def test_repeated_event_records():
+    case = cases.Case("pvf_repeat", 1)
+    case.event([make_track(40, 0, 100, 7)])
+    case.repeat_event(5, [make_track(30, 0, 90, 7), make_track(20, 0, 95, 7)])
+    assert case.stim[-4:-2] == ["L 5", "E 1 0"] and case.stim[-1] == "L end"
+    assert case.stim[-2].startswith("B 0 1 ")
+    group = case.expect[-1]
+    assert group[0] == "L 5" and group[1].startswith("O 1 1 ") and group[-1] == "L end"
+    assert case.events == 6 and case.block.seq == 6
+
+
+def test_timed_apply_groups():
+    case = cases.Case("pvf_apply_timing", 29)
+    case.event(cases.timing_tracks(case, 2))
+    case.stage(**cases.TIMING_CHANGES[0])
+    line = case.apply_at(80)
+    late = case.event_either(line, cases.timing_tracks(case, 16))
+    assert case.stim[line - 1] == "W 004 00000001 0 at 80"
+    group = case.expect[-1]
+    assert [text for text in group if text[0] in "YO"] == [
+        "Y %d 1" % line, group[1], "Y %d 2" % line, group[1]]
+    assert late["cfg"]["pt_cut"] == 8 and case.block.pending
+    following = case.event(cases.timing_tracks(case, 2))
+    assert following["cfg"]["pt_cut"] == 30
+    try:
+        case.read(0x00C)
+    except AssertionError:
+        pass
+    else:
+        raise AssertionError("APPLY_EVENT read after a timed apply")
 
 
 def test_reset_cuts_off_events():
