@@ -34,6 +34,20 @@ plan=$out/plan.txt
 problems=0
 
 # one row a test: name, build key, top, dut, seed, file lists, plusargs
+
+# the models' self-tests, one script each, in unit runs but not in coverage runs; a script
+# test_BLOCK_NAME.py belongs to BLOCK, test_NAME.py to lpw
+if [[ ($scope == all || $scope == unit) && $coverage != 1 ]]; then
+  for script in dv/model/test_*.py; do
+    [[ -f $script ]] || continue
+    name=$(basename "$script" .py)
+    block=lpw
+    [[ $name =~ ^test_([a-z]+)_ ]] && block=${BASH_REMATCH[1]}
+    [[ " $blocks " == *" $block "* ]] || continue
+    printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "model.$name" model python3 - - "$script" - >>"$plan"
+  done
+fi
+
 if [[ $scope == all || $scope == unit ]]; then
   found=0
   for list in dv/unit/*/tb.f; do
@@ -81,7 +95,8 @@ if [[ $scope == all || $scope == top ]]; then
         problems=$((problems + 1))
         continue
       fi
-      # a word NAME=N asks for a build with TB_NAME set to N, the other words are plusargs
+      # a word NAME=N asks for a build with TB_NAME set to N, coverage=no leaves the test out
+      # of coverage runs, and the other words are plusargs
       key=$block
       lists=$base_lists
       plusargs="+case=dv/tests/cases/$case_name +seed=$seed"
@@ -89,6 +104,11 @@ if [[ $scope == all || $scope == top ]]; then
         if [[ $word =~ ^(lanes|tracks|bins|candidates|jets)=([0-9]+)$ ]]; then
           key=$key.${BASH_REMATCH[1]}${BASH_REMATCH[2]}
           lists="$lists +define+TB_${BASH_REMATCH[1]^^}=${BASH_REMATCH[2]}"
+        elif [[ $word == coverage=no ]]; then
+          if [[ $coverage == 1 ]]; then
+            echo "left out $name: coverage=no in $tests"
+            continue 2
+          fi
         elif [[ $word =~ ^[a-z]+= ]]; then
           echo "$tests: test '$name' has '$word'"
           problems=$((problems + 1))
@@ -133,6 +153,22 @@ run_one() {
   mkdir -p "$dir"
   local log=$dir/sim.log
   local rc
+  if [[ $key == model ]]; then
+    timeout --kill-after=10 "$limit" python3 "$lists" >"$log" 2>&1
+    rc=$?
+    if ((rc == 124 || rc == 137)); then
+      echo "fail timeout after ${limit}s" >"$dir/result"
+    elif ((rc != 0)); then
+      echo "fail exit $rc" >"$dir/result"
+    elif grep -q '^FAIL' "$log"; then
+      echo "fail $(grep -c '^FAIL' "$log") tests failed" >"$dir/result"
+    elif ! grep -q '^pass ' "$log"; then
+      echo "fail no test passed" >"$dir/result"
+    else
+      echo pass >"$dir/result"
+    fi
+    return
+  fi
   if [[ $sim == poppy ]]; then
     local random_init=()
     if grep -qsE "^[[:space:]]*module[[:space:]]+$dut\b" rtl/*.sv rtl/macros/*.sv dv/unit/*/*.sv; then
@@ -180,7 +216,7 @@ export -f build_one run_one
 export sim out limit build_limit coverage
 
 if [[ $sim == verilator && -s $plan ]]; then
-  cut -f2,3,6 "$plan" | sort -u | tr '\t' '\n' |
+  awk -F'\t' '$2 != "model"' "$plan" | cut -f2,3,6 | sort -u | tr '\t' '\n' |
     xargs -d '\n' -n 3 -P "$(((jobs + 1) / 2))" bash -c 'build_one "$@"' _
 fi
 
