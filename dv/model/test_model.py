@@ -236,6 +236,27 @@ def test_apply_at_boundary():
     assert block.active["r0_sq"] == 1000
 
 
+def test_timed_apply_groups():
+    case = write_cases.Case("apply_timing", 15)
+    case.event(write_cases.timing_words(case, 2))
+    case.write(write_cases.region_address(0, 0x10), write_cases.TIMING_CUTS[0])
+    line = case.apply_at(80)
+    late = case.event_either(line, write_cases.timing_words(case, 20, 3))
+    assert case.stim[line - 1] == "W 004 00000001 0 at 80"
+    taker = [text for text in case.expect if text.startswith("Y ")]
+    assert taker == ["Y %d 2" % line, "Y %d 1" % line]
+    groups = [text for text in case.expect if text.startswith("O 1 ")]
+    assert len(groups) == 2 and late["cfg"]["region"][0]["pt_cut"] == 0
+    following = case.event(write_cases.timing_words(case, 2))
+    assert following["cfg"]["region"][0]["pt_cut"] == 16
+    try:
+        case.read(0x00C)
+    except AssertionError:
+        pass
+    else:
+        raise AssertionError("APPLY_EVENT read after a timed apply")
+
+
 def test_retire_and_beat_counts_add_up():
     case = write_cases.Case("mixed", 3)
     write_cases.case_mixed(case)

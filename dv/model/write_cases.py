@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import copy
 import os
 import sys
 
@@ -43,6 +44,7 @@ class Case:
         self.stim = [GENERATED_BY, "# case %s, seed %d, lanes %d" % (name, seed, lanes)]
         self.expect = [GENERATED_BY, "# case %s, seed %d, lanes %d" % (name, seed, lanes)]
         self.results = []
+        self.apply_event_known = True
 
     def comment(self, text):
         self.stim.append("# " + text)
@@ -56,6 +58,8 @@ class Case:
         return err
 
     def read(self, address, allow_drop_dependent=False):
+        if address == ADDR_APPLY_EVENT and not self.apply_event_known:
+            raise AssertionError("%s: APPLY_EVENT depends on the timing of an apply" % self.name)
         name = next((n for n, a in COUNTERS.items() if a == address), None)
         if name in DROP_DEPENDENT and not allow_drop_dependent:
             raise AssertionError("%s depends on drops, check it through an N record" % name)
@@ -69,31 +73,80 @@ class Case:
     def event(self, words_or_beats, idle=0, beats=False):
         event_beats = words_or_beats if beats else ev.pack(words_or_beats)
         result = self.block.event(event_beats)
-        self.stim.append("E %d %d" % (result["seq"], idle))
+        self._stim_event(result["seq"], event_beats, idle)
+        self.results.append(result)
+        self.expect += self._group(result)
+        return result
+
+    def _stim_event(self, seq, event_beats, idle):
+        self.stim.append("E %d %d" % (seq, idle))
         for beat_idle, last, data in event_beats:
             self.stim.append("B %d %d %032x" % (beat_idle, last, data))
-        self.results.append(result)
-        self.expect.append("O %d %05x %d %d %d" % (result["seq"], result["tuser"],
-                                                  len(result["beats"]), result["charged_sent"],
-                                                  result["neutral_sent"]))
+
+    @staticmethod
+    def _group(result):
+        group = ["O %d %05x %d %d %d" % (result["seq"], result["tuser"], len(result["beats"]),
+                                         result["charged_sent"], result["neutral_sent"])]
         for i, data in enumerate(result["beats"]):
-            self.expect.append("T %d %032x" % (int(i == len(result["beats"]) - 1), data))
-        self.expect.append("C %d %s" % (result["seq"], " ".join(
+            group.append("T %d %032x" % (int(i == len(result["beats"]) - 1), data))
+        group.append("C %d %s" % (result["seq"], " ".join(
             str(result["retire"][name]) for name in COUNTERS)))
         for number, beat in enumerate(result["beat_counts"]):
             if beat["BAD_TYPE"] or beat["ch"] or beat["ne"]:
-                self.expect.append("A %d %d %d %d %d" % (result["seq"], number, beat["BAD_TYPE"],
-                                                         beat["ch"], beat["ne"]))
+                group.append("A %d %d %d %d %d" % (result["seq"], number, beat["BAD_TYPE"],
+                                                   beat["ch"], beat["ne"]))
         for region in range(result["cfg"]["region_last"] + 1):
             stat = result["stats"][region]
-            self.expect.append("S %d %d %d %d %d %d" % (result["seq"], region, stat["total"],
-                                                        stat["fallback"], stat["floored"],
-                                                        stat["median"]))
+            group.append("S %d %d %d %d %d %d" % (result["seq"], region, stat["total"],
+                                                  stat["fallback"], stat["floored"],
+                                                  stat["median"]))
         for neutral in result["neutrals"]:
-            self.expect.append("P %d %d %d %d %d" % (result["seq"], neutral["slot"],
-                                                     neutral["alpha"], neutral["median"],
-                                                     neutral["weight"]))
-        return result
+            group.append("P %d %d %d %d %d" % (result["seq"], neutral["slot"], neutral["alpha"],
+                                               neutral["median"], neutral["weight"]))
+        return group
+
+    def timed_write(self, address, data, idle):
+        """a write that starts idle cycles after the first beat of the event before it; the
+        caller brings the model up to date, because only it knows which event meets the write"""
+        line = len(self.stim) + 1
+        self.stim.append("W %03x %08x 0 at %d" % (address, data & 0xFFFFFFFF, idle))
+        return line
+
+    def apply_at(self, idle):
+        return self.timed_write(ADDR_CONTROL, APPLY, idle)
+
+    def event_either(self, line, words):
+        """the first event after the timed apply of stim line line, which takes it if the core
+        performs it before the event's first beat, and else leaves it to the next event; the N
+        records follow the first group"""
+        event_beats = ev.pack(words)
+        taken = copy.deepcopy(self.block)
+        if taken.apb_write(ADDR_CONTROL, APPLY):
+            raise AssertionError("%s: timed apply refused" % self.name)
+        early = taken.event(event_beats)
+        late = self.block.event(event_beats)
+        if self.block.apb_write(ADDR_CONTROL, APPLY):
+            raise AssertionError("%s: timed apply refused" % self.name)
+        late_group = self._group(late)
+        early_group = self._group(early)
+        if late_group == early_group:
+            raise AssertionError("%s: event %d leaves the same output under both configurations"
+                                 % (self.name, late["seq"]))
+        self._stim_event(late["seq"], event_beats, 0)
+        self.expect += ["Y %d %d" % (line, late["seq"] + 1)] + late_group
+        self.expect += ["Y %d %d" % (line, early["seq"])] + early_group
+        self.results.append(late)
+        self.block.counters_known = False
+        self.apply_event_known = False
+        return late
+
+    def event_taking(self, line, words):
+        """an event that must take the timed apply of stim line line"""
+        if self.block.apb_write(ADDR_CONTROL, APPLY):
+            raise AssertionError("%s: timed apply refused" % self.name)
+        self.expect.append("Y %d %d" % (line, self.block.seq))
+        self.apply_event_known = False
+        return self.event(words)
 
     def snapshot(self, clear=False):
         return self.write(ADDR_CONTROL, SNAPSHOT | (CLEAR if clear else 0), 0)
@@ -122,6 +175,7 @@ class Case:
         self.stim.append("D")
 
     def reset_core(self, cycles):
+        self.apply_event_known = True
         self.block.reset_core()
         self.stim.append("X core %d" % cycles)
         self.expect.append("X core %d" % cycles)
@@ -764,6 +818,61 @@ def case_lanes16(case):
             case.event(words, idle=int(rng.choice([0, 3])))
 
 
+# apply and snapshot timing: a first beat 86 cycles after the anchor's, a last beat 15 cycles
+# after the event's first, and a retire edge at 214. Each sweep moves the write's setup phase
+# one cycle at a time from 11 cycles to 1 cycle before that edge, so that the write is
+# performed from a few edges before it to a few after it for a delay of 4 to 8 edges from the
+# setup phase to the perform edge.
+SWEEP_LEAD = range(11, 0, -1)
+LONG_EVENT_WORDS = 32
+TIME_RETIRE = 214
+TIMING_CUTS = (0x4000 | 16 << 16, 0)
+
+
+def timing_words(case, count, pv=1):
+    """a cluster of count candidates, most of them neutral, that the cuts of TIMING_CUTS tell
+    apart"""
+    return cluster(case.rng, count // 3, count - count // 3, pv, spread=60, pt_range=(2, 40))
+
+
+def first_beat_sweep(case):
+    case.comment("applies from before to after the first beat of the event after them")
+    case.event(timing_words(case, 2))
+    for number, lead in enumerate(SWEEP_LEAD):
+        case.write(region_address(0, REG_CUTS), TIMING_CUTS[number % 2])
+        line = case.apply_at(86 - lead)
+        case.event_either(line, timing_words(case, 20, 3))
+        case.event(timing_words(case, 2))
+
+
+def last_beat_sweep(case):
+    case.comment("applies from before to after the last beat of the event before them")
+    last = LONG_EVENT_WORDS // 2 - 1
+    for number, lead in enumerate(SWEEP_LEAD):
+        case.write(region_address(0, REG_CUTS), TIMING_CUTS[number % 2])
+        case.event(timing_words(case, LONG_EVENT_WORDS, 4))
+        line = case.apply_at(last - lead)
+        case.event_taking(line, timing_words(case, 20, 3))
+
+
+def case_apply_timing(case):
+    first_beat_sweep(case)
+    last_beat_sweep(case)
+
+
+def case_retire_edge(case):
+    first_beat_sweep(case)
+    case.comment("snapshots from before to after the retire edge of the event before them")
+    for lead in SWEEP_LEAD:
+        case.event(timing_words(case, 12, 2))
+        case.block.snapshot_in_traffic("snap")
+        case.timed_write(ADDR_CONTROL, SNAPSHOT, TIME_RETIRE - lead)
+        for _ in range(3):
+            case.event(timing_words(case, 2))
+    case.drain()
+    case.read(ADDR_SNAPSHOT_SEQ)
+
+
 CASES = [
     ("smoke", 1, case_smoke),
     ("full_rate", 2, case_full_rate),
@@ -782,6 +891,8 @@ CASES = [
     ("lanes16", 11, case_lanes16),
     ("snapshot", 13, case_snapshot),
     ("snapshot_reset", 14, case_snapshot_reset),
+    ("apply_timing", 15, case_apply_timing),
+    ("retire_edge", 16, case_retire_edge),
 ]
 
 

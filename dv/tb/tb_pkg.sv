@@ -127,6 +127,16 @@ package tb_pkg;
 
   typedef logic [Counters-1:0][31:0] counter_vec_t;
 
+  // A group of expect.txt that holds only if the timed apply of stim line LINE is taken by the
+  // event with sequence number TAKER. It is read under a key of its own (VARIANT, below zero)
+  // and copied to the event's key once APPLY_EVENT has named the taker.
+  typedef struct {
+    int line;
+    int taker;
+    int event_key;
+    int variant_key;
+  } variant_t;
+
   typedef struct {
     longint at;
     counter_vec_t delta;
@@ -144,9 +154,15 @@ package tb_pkg;
   logic [31:0] counter_exp[string];
   counter_vec_t retire_exp[int];
   counter_vec_t accept_exp[longint];
+  variant_t variants[$];
+  int variant_wait[int];
+  int variant_first[int];
 
-  // counter increments since the last core reset, at their clk edges
+  // counter increments since the last core reset, at their clk edges, and the N records
+  // corrected for the groups that the timed applies chose
   increment_t increments[$];
+  longint retire_edges[$];
+  counter_vec_t totals_adjust;
   counter_vec_t baselines[$];
   counter_vec_t snapshot_last;
   bit snapshot_known;
@@ -192,6 +208,11 @@ package tb_pkg;
     counter_vec_t counts;
     int beat_number;
     int accepted[3];
+    bit next_variant;
+    int k;
+    int next_line;
+    int next_taker;
+    int group_key;
 
     foreach (stim[i]) if (stim[i].kind == RecEvent) seen_events[stim[i].epoch] = 1;
     for (int e = 0; e < epochs; e++) if (seen_events.exists(e)) epoch_with_events.push_back(e);
@@ -208,6 +229,8 @@ package tb_pkg;
     out_group = 0;
     out_epoch = 0;
     beats_left = 0;
+    next_variant = 0;
+    group_key = 0;
     while (!$feof(
         fd
     )) begin
@@ -223,6 +246,10 @@ package tb_pkg;
           explicit_epoch++;
           items = 1;
         end
+        "Y": begin
+          items = $sscanf(line, "%s %d %d", token, next_line, next_taker) - 2;
+          next_variant = items == 1;
+        end
         "O": begin
           items = $sscanf(
               line,
@@ -235,16 +262,25 @@ package tb_pkg;
               out.neutral
           ) - 5;
           if (items == 1) begin
-            if (out.seq <= last_out_seq) out_group++;
+            // the groups of one event under Y records share its sequence number
+            if (out.seq <= last_out_seq && !(next_variant && out.seq == last_out_seq)) out_group++;
             last_out_seq = out.seq;
             epoch = explicit_marks ? explicit_epoch :
                 (out_group < epoch_with_events.size() ? epoch_with_events[out_group] : -1);
             out_epoch = epoch;
+            group_key = key(epoch, out.seq);
+            if (next_variant) begin
+              if (!variant_first.exists(group_key)) variant_first[group_key] = -1 - variants.size();
+              variants.push_back('{next_line, next_taker, group_key, -1 - variants.size()});
+              variant_wait[group_key] = next_line;
+              group_key = -variants.size();
+            end
+            next_variant = 0;
             if (epoch < 0) begin
               fail($sformatf("%s:%0d: output record beyond the last epoch", path, line_number));
             end else begin
               out.first_beat = out_beats.size();
-              out_exp[key(epoch, out.seq)] = out;
+              out_exp[group_key] = out;
             end
             beats_left = out.nbeats;
           end
@@ -267,7 +303,7 @@ package tb_pkg;
           items = words.size() == Counters + 2 ? 1 : 0;
           if (items == 1) begin
             for (int c = 0; c < Counters; c++) counts[c] = 32'(words[c+2].atoi());
-            retire_exp[key(out_epoch, words[1].atoi())] = counts;
+            retire_exp[group_key<0?group_key : key(out_epoch, words[1].atoi())] = counts;
           end
         end
         "A": begin
@@ -304,12 +340,12 @@ package tb_pkg;
               stat.median
           ) - 6;
           if (items == 1) begin
-            epoch = out_epoch;
-            if (!stat_first.exists(key(epoch, stat.seq))) begin
-              stat_first[key(epoch, stat.seq)] = stat_exp.size();
-              stat_count[key(epoch, stat.seq)] = 0;
+            k = group_key < 0 ? group_key : key(out_epoch, stat.seq);
+            if (!stat_first.exists(k)) begin
+              stat_first[k] = stat_exp.size();
+              stat_count[k] = 0;
             end
-            stat_count[key(epoch, stat.seq)]++;
+            stat_count[k]++;
             stat_exp.push_back(stat);
           end
         end
@@ -325,12 +361,12 @@ package tb_pkg;
               weight.weight
           ) - 5;
           if (items == 1) begin
-            epoch = out_epoch;
-            if (!weight_first.exists(key(epoch, weight.seq))) begin
-              weight_first[key(epoch, weight.seq)] = weight_exp.size();
-              weight_count[key(epoch, weight.seq)] = 0;
+            k = group_key < 0 ? group_key : key(out_epoch, weight.seq);
+            if (!weight_first.exists(k)) begin
+              weight_first[k] = weight_exp.size();
+              weight_count[k] = 0;
             end
-            weight_count[key(epoch, weight.seq)]++;
+            weight_count[k]++;
             weight_exp.push_back(weight);
           end
         end
@@ -341,7 +377,36 @@ package tb_pkg;
     $fclose(fd);
     if (beats_left != 0)
       fail($sformatf("%s: last output record lacks %0d beats", path, beats_left));
+    if (next_variant) fail($sformatf("%s: Y record without a group after it", path));
     return 1;
+  endfunction
+
+  // the group that the event's Y records give for the named taker, copied to the event's key,
+  // with the N totals moved from the first group's counts to this one's
+  function automatic bit choose_variant(int line, int taker, int event_key);
+    foreach (variants[v]) begin
+      int chosen;
+      int first;
+      if (variants[v].line != line || variants[v].event_key != event_key) continue;
+      if (variants[v].taker != taker) continue;
+      chosen = variants[v].variant_key;
+      first = variant_first[event_key];
+      out_exp[event_key] = out_exp[chosen];
+      retire_exp[event_key] = retire_exp[chosen];
+      if (stat_first.exists(chosen)) begin
+        stat_first[event_key] = stat_first[chosen];
+        stat_count[event_key] = stat_count[chosen];
+      end
+      if (weight_first.exists(chosen)) begin
+        weight_first[event_key] = weight_first[chosen];
+        weight_count[event_key] = weight_count[chosen];
+      end
+      totals_adjust =
+          counter_add(totals_adjust, counter_sub(retire_exp[chosen], retire_exp[first]));
+      variant_wait.delete(event_key);
+      return 1;
+    end
+    return 0;
   endfunction
 
   // ingest rules for one candidate word: 0 ignored, 1 charged, 2 neutral, 3 refused
@@ -381,6 +446,8 @@ package tb_pkg;
     harvested = '0;
     harvest_known = 1;
     last_event_edge = -RetireCycles - 1;
+    retire_edges.delete();
+    totals_adjust = '0;
   endfunction
 
   function automatic void add_increment(longint at, counter_vec_t delta);
@@ -461,6 +528,12 @@ package tb_pkg;
           value[c] - snapshot_last[c] < 32'h8000_0000, $sformatf(
           "%s: counter %s falls from %0d to %0d", where, CounterName[c], snapshot_last[c], value[c]
           ));
+    if (first == last)
+      foreach (retire_edges[r]) begin
+        if (first == retire_edges[r] - 1) cover_hit("snapshot_before_retire_edge");
+        if (first == retire_edges[r]) cover_hit("snapshot_at_retire_edge");
+        if (first == retire_edges[r] + 1) cover_hit("snapshot_after_retire_edge");
+      end
     if (matched.size() > 0) baselines = matched;
     if (clear && cleared.size() > 0) baselines = cleared;
     if (sums[0] != sums[sums.size()-1]) cover_hit("snapshot_increment_in_window");

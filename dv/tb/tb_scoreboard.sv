@@ -48,6 +48,8 @@ module tb_scoreboard
   longint prev_t0;
   int event_count;
   longint event_t0[int];
+  longint event_last[int];
+  int applies_resolved;
   int charged_slots;
   int neutral_slots;
   logic [63:0] neutral_words[$];
@@ -117,6 +119,7 @@ module tb_scoreboard
     beat_index = 0;
     epoch_now = 0;
     pending = 0;
+    applies_resolved = 0;
     restart();
   end
 
@@ -125,6 +128,7 @@ module tb_scoreboard
     have_prev = 0;
     event_count = 0;
     event_t0.delete();
+    event_last.delete();
     neutral_words.delete();
     neutral_first.delete();
     neutral_count.delete();
@@ -257,6 +261,7 @@ module tb_scoreboard
       end
       default: if (s_tlast) in_state = InWaitFirst;
     endcase
+    if (s_tlast) event_last[event_count-1] = edge_count;
   endfunction
 
   function automatic void claim();
@@ -265,6 +270,14 @@ module tb_scoreboard
     seq = claim_next;
     claim_next++;
     k = key(epoch_now, seq);
+    if (variant_wait.exists(k)) begin
+      fail($sformatf(
+           "event %0d claimed before APPLY_EVENT told which apply of stim line %0d took",
+           seq,
+           variant_wait[k]
+           ));
+      variant_wait.delete(k);
+    end
     if (!out_exp.exists(k)) begin
       fail($sformatf("no expected output for event %0d of epoch %0d", seq, epoch_now));
       pending--;
@@ -284,6 +297,7 @@ module tb_scoreboard
         counts[CounterNeutralSent] = 0;
       end
       add_increment(event_t0[seq] + RetireCycles, counts);
+      retire_edges.push_back(event_t0[seq] + RetireCycles);
     end else begin
       fail($sformatf("no counter record for event %0d of epoch %0d", seq, epoch_now));
     end
@@ -300,6 +314,32 @@ module tb_scoreboard
       empty_at_claim[seq] = occupied == 0;
       occupied++;
       out_order.push_back(seq);
+    end
+  endfunction
+
+  // The event that APPLY_EVENT names after a timed apply chooses the case's group of every
+  // event whose outcome depends on the apply.
+  function automatic void resolve_apply(timed_apply_t apply);
+    string where;
+    int taker;
+    int found;
+    int waiting[$];
+    where = $sformatf("apply of stim line %0d", apply.line);
+    taker = apply_taker(apply, event_t0, event_last, event_count);
+    if (taker < 0) return;
+    found = 0;
+    foreach (variants[v]) if (variants[v].line == apply.line) found++;
+    check(found > 0, $sformatf("%s: the case gives no outcome of it", where));
+    foreach (variant_wait[k]) if (variant_wait[k] == apply.line) waiting.push_back(k);
+    foreach (waiting[w]) begin
+      if (choose_variant(apply.line, taker & 16'hFFFF, waiting[w])) cover_hit("apply_timed");
+      else
+        fail($sformatf(
+             "%s: taken by event %0d, for which the case gives no group of event %0d",
+             where,
+             taker,
+             waiting[w] % 65536
+             ));
     end
   endfunction
 
@@ -564,6 +604,10 @@ module tb_scoreboard
 
       // a slot freed by this cycle's last beat can take this cycle's claim
       if (claim_next < event_count && event_t0[claim_next] + ClaimCycles <= edge_count) claim();
+      while (applies_resolved < timed_applies.size()) begin
+        resolve_apply(timed_applies[applies_resolved]);
+        applies_resolved++;
+      end
     end
 
     // drain service for the stimulus

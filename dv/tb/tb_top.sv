@@ -220,6 +220,7 @@ module tb_top
         totals[c] = counter_exp[CounterName[c]];
       end
     end
+    totals = counter_add(totals, totals_adjust);
     totals[CounterEventsOut] -= 32'(drop_events);
     totals[CounterEventsDropped] += 32'(drop_events);
     totals[CounterChargedSent] -= 32'(drop_charged);
@@ -270,6 +271,13 @@ module tb_top
   endtask
 
   task automatic finish();
+    foreach (variant_wait[k])
+      fail($sformatf(
+           "event %0d waits for the apply of stim line %0d, which was never read back",
+           k % 65536,
+           variant_wait[k]
+           ));
+    apply_covers();
     summary();
     if (checks_failed > 0) $fatal(1, "tb_top: %0d checks failed", checks_failed);
     $finish;
@@ -347,7 +355,17 @@ module tb_top
         "snapshot_seq",
         "snapshot_reset_completed",
         "snapshot_reset_performed",
-        "snapshot_reset_lost"
+        "snapshot_reset_lost",
+        "apply_timed",
+        "apply_at_first_beat_minus_1",
+        "apply_at_first_beat",
+        "apply_at_first_beat_plus_1",
+        "apply_at_last_beat_minus_1",
+        "apply_at_last_beat",
+        "apply_at_last_beat_plus_1",
+        "snapshot_before_retire_edge",
+        "snapshot_at_retire_edge",
+        "snapshot_after_retire_edge"
     };
     foreach (names[i]) cover_declare(names[i]);
 
