@@ -250,7 +250,6 @@ task automatic timed_write(int i);
 
   perform(i);
   if (abandoned || read_err || stim[i].addr != AddrControl || !stim[i].data[0]) return;
-  result.record = i;
   result.line = stim[i].line;
   result.first = window_first;
   result.last = window_last;

@@ -70,7 +70,6 @@ package tb_replay_pkg;
 
   // an apply placed at a chosen cycle, and the APPLY_EVENT read after the events that can take it
   typedef struct {
-    int record;
     int line;
     longint first;
     longint last;
@@ -82,7 +81,6 @@ package tb_replay_pkg;
 
   // a timed apply, by the edges around the event that took it
   typedef struct {
-    int line;
     longint first;
     longint before_t0;
     longint before_last;
@@ -201,7 +199,7 @@ package tb_replay_pkg;
     low = taker > 0 && t0[taker-1] > apply.first ? t0[taker-1] - apply.first : 0;
     if (longint'(pclk_period_ns * 1000.0) == clk_period_ps)
       perform_delay_bound(low, t0[taker] - 1 - apply.first, where);
-    placed_applies.push_back('{apply.line, apply.first, taker > 0 ? t0[taker-1] : -2,
+    placed_applies.push_back('{apply.first, taker > 0 ? t0[taker-1] : -2,
                              taker > 0 && last_edge.exists(taker - 1) ? last_edge[taker-1] : -2,
                              t0[taker]});
     return taker;
