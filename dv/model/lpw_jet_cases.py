@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import copy
 import os
 import sys
 
@@ -10,8 +11,9 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import lpw_jet_events as ev  # noqa: E402
 from lpw_jet_model import (ADDR_APPLY_EVENT, ADDR_CONE_R2, ADDR_CONSTITUENT_PT,  # noqa: E402
                            ADDR_CONTROL, ADDR_ID, ADDR_SEED_PT, ADDR_SNAPSHOT_SEQ, ADDR_STATUS,
-                           APPLY, CLEAR, COUNTERS, DROP_DEPENDENT, SLOT_CYCLES, SNAPSHOT,
-                           STAGED, TIME_RETIRE, Block, beat_cycles, cone_r2_of, make_word)
+                           APPLY, CLEAR, COUNTERS, DROP_DEPENDENT, SEQ_MASK, SLOT_CYCLES,
+                           SNAPSHOT, STAGED, TIME_RETIRE, Block, beat_cycles, cone_r2_of,
+                           make_word)
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 CASES_DIR = os.path.join(ROOT, "dv", "tests", "cases")
@@ -41,6 +43,7 @@ class Case:
         self.results = []
         self.flight = []
         self.apb_since_beat = False
+        self.apply_event_known = True
 
     @property
     def candidates(self):
@@ -66,6 +69,8 @@ class Case:
         return err
 
     def read(self, address, allow_drop_dependent=False):
+        if address == ADDR_APPLY_EVENT and not self.apply_event_known:
+            raise AssertionError("%s: APPLY_EVENT depends on the timing of an apply" % self.name)
         name = next((n for n, a in COUNTERS.items() if a == address), None)
         if name in DROP_DEPENDENT and not allow_drop_dependent:
             raise AssertionError("%s depends on drops" % name)
@@ -78,9 +83,12 @@ class Case:
 
     def configure(self, **fields):
         """stage the named configuration fields and apply them"""
+        self.stage(**fields)
+        self.apply()
+
+    def stage(self, **fields):
         for name, value in fields.items():
             self.write(FIELD_ADDRESS[name], value, 0)
-        self.apply()
 
     def _timing(self, beats, idle, group):
         last = beat_cycles(beats)[-1]
@@ -100,6 +108,14 @@ class Case:
         result = self.block.event(event_beats)
         self.stim.append("E %d %d" % (self.events, idle))
         lines = self._beats(event_beats)
+        group = self._group(result, lines)
+        self.expect.append(group)
+        self._timing(event_beats, idle, group)
+        self.events += 1
+        self.results.append(result)
+        return result
+
+    def _group(self, result, lines):
         group = ["O %d %d %d %d %d %d" % (self.events, result["seq"],
                                           int(result["truncated"] > 0),
                                           int(result["overlong"]), int(result["seeds_left"]),
@@ -111,11 +127,82 @@ class Case:
                                               result["truncated"], result["clustered"],
                                               result["unclustered"], len(result["found"])))
         group += ["A %d %d" % (lines[number], amount) for number, amount in result["discarded"]]
+        return group
+
+    def timed_write(self, address, data, idle):
+        """a write that starts idle cycles after the first beat of the event before it; the
+        caller brings the model up to date, because only it knows which event meets the write"""
+        line = len(self.stim) + 1
+        self.stim.append("W %03x %08x 0 at %d" % (address, data & 0xFFFFFFFF, idle))
+        self.apb_since_beat = True
+        return line
+
+    def apply_at(self, idle):
+        return self.timed_write(ADDR_CONTROL, APPLY, idle)
+
+    def event_either(self, line, words):
+        """the first event after the timed apply of stim line line, which takes it if the core
+        performs it before the event's first beat, and else leaves it to the next event"""
+        event_beats = ev.pack(words)
+        taken = copy.deepcopy(self.block)
+        if taken.apb_write(ADDR_CONTROL, APPLY):
+            raise AssertionError("%s: timed apply refused" % self.name)
+        early = taken.event(event_beats)
+        late = self.block.event(event_beats)
+        if self.block.apb_write(ADDR_CONTROL, APPLY):
+            raise AssertionError("%s: timed apply refused" % self.name)
+        self.stim.append("E %d 0" % self.events)
+        lines = self._beats(event_beats)
+        early_group = self._group(early, lines)
+        late_group = self._group(late, lines)
+        if early_group == late_group:
+            raise AssertionError("%s: event %d leaves the same output under both configurations"
+                                 % (self.name, self.events))
+        group = ["Y %d %d" % (line, early["seq"])] + early_group
+        group += ["Y %d %d" % (line, (late["seq"] + 1) & SEQ_MASK)] + late_group
         self.expect.append(group)
-        self._timing(event_beats, idle, group)
+        self._timing(event_beats, 0, group)
         self.events += 1
-        self.results.append(result)
+        self.results.append(late)
+        # which of the two the block gives is known only at run time
+        self.block.counters_known = False
+        self.apply_event_known = False
+        return late
+
+    def event_taking(self, line, words):
+        """an event that must take the timed apply of stim line line"""
+        if self.block.apb_write(ADDR_CONTROL, APPLY):
+            raise AssertionError("%s: timed apply refused" % self.name)
+        seq = self.block.seq
+        result = self.event(words)
+        self.expect[-1][:0] = ["Y %d %d" % (line, seq)]
+        self.apply_event_known = False
         return result
+
+    def repeat_event(self, count, words):
+        """count copies of one event, written once between L records; the model runs every
+        copy, and each must leave the same records but for its event and sequence numbers"""
+        event_beats = ev.pack(words)
+        if len(event_beats) > 1:
+            raise ValueError("a repeated event must be one beat")
+        first = self.events
+        template = None
+        for number in range(count):
+            result = self.block.event(event_beats)
+            group = self._group(result, [len(self.stim) + 3])
+            if template is None:
+                template = group
+            elif group[1:] != template[1:] or group[0].split()[3:] != template[0].split()[3:]:
+                raise AssertionError("%s: repeated event %d differs from the first"
+                                     % (self.name, number))
+            self._timing(event_beats, 0, None)
+            self.events += 1
+            self.results.append(result)
+        self.stim.append("L %d" % count)
+        self.stim.append("E %d 0" % first)
+        self._beats(event_beats)
+        self.stim.append("L end")
+        self.expect.append(["L %d" % count] + template + ["L end"])
 
     def partial_event(self, words, idle=0):
         """an event whose tlast never comes, cut off by the core reset that follows"""
@@ -176,6 +263,7 @@ class Case:
         self.expect.append("X")
         self.flight = []
         self.apb_since_beat = False
+        self.apply_event_known = True
 
     def reset_apb(self, cycles):
         self.block.reset_apb()
@@ -920,6 +1008,81 @@ def case_reduced(case):
             random_retune(case, wide=n == 8)
 
 
+# apply and snapshot timing: a first beat 86 cycles after the anchor's, a last beat 15 cycles
+# after the event's first, and a retire edge at 181. Each sweep moves the write's setup phase
+# one cycle at a time from 11 cycles to 1 cycle before that edge, so that the write is
+# performed from a few edges before it to a few after it for a delay of 4 to 8 edges from the
+# setup phase to the perform edge.
+SWEEP_LEAD = range(11, 0, -1)
+LONG_EVENT_PARTICLES = 32
+TIMING_CHANGES = ({"cone_r2": cone_r2_of(0.2), "seed_pt": 60, "constituent_pt": 12},
+                  {"cone_r2": cone_r2_of(0.7), "seed_pt": 16, "constituent_pt": 4})
+
+
+def timing_particles(case, count):
+    """particles around one point, whose jets both settings change"""
+    rng = case.rng
+    return [ev.particle(rng, int(rng.integers(4, 120)), int(rng.integers(-160, 160)),
+                        int(rng.integers(-160, 160))) for _ in range(count)]
+
+
+def first_beat_sweep(case):
+    case.comment("applies from before to after the first beat of the event after them")
+    case.event(timing_particles(case, 2))
+    for number, lead in enumerate(SWEEP_LEAD):
+        case.stage(**TIMING_CHANGES[number % 2])
+        line = case.apply_at(SLOT_CYCLES - lead)
+        case.event_either(line, timing_particles(case, 16))
+        case.event(timing_particles(case, 2))
+
+
+def last_beat_sweep(case):
+    case.comment("applies from before to after the last beat of the event before them")
+    last = LONG_EVENT_PARTICLES // 2 - 1
+    for number, lead in enumerate(SWEEP_LEAD):
+        case.stage(**TIMING_CHANGES[number % 2])
+        case.event(timing_particles(case, LONG_EVENT_PARTICLES))
+        line = case.apply_at(last - lead)
+        case.event_taking(line, timing_particles(case, 16))
+
+
+def case_apply_timing(case):
+    first_beat_sweep(case)
+    last_beat_sweep(case)
+    case.drain()
+
+
+def case_retire_edge(case):
+    first_beat_sweep(case)
+    case.comment("snapshots from before to after the retire edge of the event before them")
+    for lead in SWEEP_LEAD:
+        case.event(timing_particles(case, 12))
+        case.block.snapshot_in_traffic("snap")
+        case.timed_write(ADDR_CONTROL, SNAPSHOT, TIME_RETIRE - lead)
+        case.event(timing_particles(case, 2))
+        case.event(timing_particles(case, 2))
+    case.drain()
+    case.read(ADDR_SNAPSHOT_SEQ)
+
+
+def case_seq_wrap(case):
+    rng = case.rng
+    case.configure(cone_r2=cone_r2_of(0.3), seed_pt=24)
+    case.event(isolated_jets(rng, 3, per_jet=2))
+    case.comment("one-beat events up to sequence number 65535 and past the wrap to 0")
+    case.repeat_event(1 << 16, [ev.particle(rng, 120, 40, 310), ev.particle(rng, 90, 700, -305)])
+    case.event(isolated_jets(rng, 5, per_jet=3))
+    case.configure(seed_pt=100)
+    case.event(isolated_jets(rng, 4, per_jet=2, pt_range=(60, 140)))
+    case.event(timing_particles(case, 20))
+    case.drain()
+    case.read(ADDR_APPLY_EVENT)
+    case.snapshot()
+    for name in ("EVENTS_IN", "EVENTS_SEEDS_LEFT", "JETS_FOUND", "PARTICLES_IN",
+                 "PARTICLES_CLUSTERED", "PARTICLES_UNCLUSTERED"):
+        case.read(COUNTERS[name])
+
+
 CASES = [
     ("smoke", 1, case_smoke, {}),
     ("empty", 2, case_empty, {}),
@@ -946,6 +1109,9 @@ CASES = [
     ("snapshot", 20, case_snapshot, {}),
     ("snapshot_reset", 21, case_snapshot_reset, {}),
     ("reduced", 22, case_reduced, {"candidates": 32, "jets": 4}),
+    ("apply_timing", 23, case_apply_timing, {}),
+    ("retire_edge", 24, case_retire_edge, {}),
+    ("seq_wrap", 25, case_seq_wrap, {}),
 ]
 
 

@@ -305,14 +305,16 @@ def test_jet_word_fields():
 
 def test_case_records():
     patterns = {
-        "E": r"E \d+ \d+", "B": r"B \d+ [01] [0-9a-f]{32}", "W": r"W [0-9a-f]{3} [0-9a-f]{8} [01]",
+        "E": r"E \d+ \d+", "B": r"B \d+ [01] [0-9a-f]{32}",
+        "W": r"W [0-9a-f]{3} [0-9a-f]{8} [01]( at \d+)?", "Y": r"Y \d+ \d+", "L": r"L (\d+|end)",
         "R": r"R [0-9a-f]{3} [0-9a-f]{8} [01]", "D": r"D", "X": r"X|X (core|apb|both) \d+",
         "K": r"K (snap|clear|zero|hold) \d+( apb \d+ \d+)?",
         "O": r"O \d+ \d+ [01] [01] [01] \d+", "J": r"J [0-9a-f]{16} \d+",
         "C": r"C \d+ \d+ \d+ \d+ \d+ \d+", "A": r"A \d+ \d+"}
     with tempfile.TemporaryDirectory() as directory:
         for name, seed, build, size in cases.CASES:
-            if name not in ("mixed", "resets", "resets_both", "reduced", "snapshot_reset"):
+            if name not in ("mixed", "resets", "resets_both", "reduced", "snapshot_reset",
+                            "apply_timing"):
                 continue
             case = cases.Case("jet_" + name, seed, **size)
             build(case)
@@ -333,6 +335,43 @@ def test_case_records():
             groups = [line for line in expect if line.startswith("O ")]
             jets = [line for line in expect if line.startswith("J ")]
             assert len(jets) == case.jets * len(groups)
+
+
+def test_timed_apply_groups():
+    case = cases.Case("jet_apply_timing", 23)
+    cases.case_apply_timing(case)
+    stim = case.stim
+    either = [group for group in case.expect if isinstance(group, list)
+              and sum(1 for line in group if line.startswith("Y ")) == 2]
+    assert len(either) == len(cases.SWEEP_LEAD)
+    for group in either:
+        marks = [n for n, line in enumerate(group) if line.startswith("Y ")]
+        early, late = group[marks[0] + 1:marks[1]], group[marks[1] + 1:]
+        line, seq = (int(v) for v in group[marks[0]].split()[1:])
+        assert stim[line - 1].startswith("W 004 00000001 0 at ")
+        assert int(group[marks[1]].split()[2]) == seq + 1
+        assert early[0] == late[0] or early[0].split()[:3] == late[0].split()[:3]
+        assert early != late
+    try:
+        case.read(0x00C)
+        raise AssertionError("APPLY_EVENT was read after a timed apply")
+    except AssertionError as error:
+        assert "timing of an apply" in str(error)
+
+
+def test_repeated_events():
+    case = cases.Case("jet_repeat", 1)
+    case.event([make_word(40, 0, 0)])
+    case.block.seq = 0xFFFE
+    case.repeat_event(4, [make_word(120, 40, 310), make_word(90, 700, -305)])
+    case.event([make_word(50, 0, 0)])
+    assert case.events == 6 and case.block.seq == 3
+    assert [line for line in case.stim if line[0] in "LE"] == ["E 0 0", "L 4", "E 1 0", "L end",
+                                                               "E 5 0"]
+    block = case.expect[3]
+    assert block[0] == "L 4" and block[-1] == "L end" and block[1] == "O 1 65534 0 0 0 2"
+    assert case.expect[4][0] == "O 5 2 0 0 0 1"
+    assert case.block.counters["EVENTS_IN"] == 6 and case.block.counters["JETS_FOUND"] == 10
 
 
 def test_reset_cuts_off_events():
