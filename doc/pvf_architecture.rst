@@ -133,15 +133,16 @@ Units
        bins before them, so each step forms the sums of the eight windows that
        end in the newest group as differences of two prefix sums. The prefix
        sums within a group are formed first, so the running prefix adds one
-       value to the carry of the groups before. The two prefix sums of each
+       value to the carry of the groups before, in an add split at bit 12 with
+       both upper sums formed beside the lower one. The two prefix sums of each
        window are registered before they are subtracted. Windows that would
        start below bin 0 are masked, which leaves exactly the windows that lie
        wholly inside the histogram, and the scan ends with its last read. A
-       comparison tree prefers the lower start on a tie. The running maximum
-       starts every scan at start 0 and sum 0, replaces its entry only on a
-       larger sum, and keeps the start, the sum and the W bins of the window
-       (zero past W), so nothing of the previous scan is compared. The bank is
-       cleared in the cycle after the last read.
+       comparison tree prefers the lower start on a tie. The running maximum is
+       cleared to start 0 and sum 0 when a scan starts, replaces its entry only
+       on a larger sum, and keeps the start, the sum and the W bins of the
+       window (zero past W), so nothing of the previous scan is compared. The
+       bank is cleared in the cycle after the last read.
    * - vertex (``lpw_pvf_vertex``)
      - Takes S as the peak's window sum and adds N over the captured bins, the
        low 12 and high 11 bits of the bins apart and then joined. It finds the

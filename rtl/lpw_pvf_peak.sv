@@ -26,9 +26,23 @@ module lpw_pvf_peak
   localparam int unsigned EndWidth = $clog2(ScanBins);
   localparam int unsigned SpanWidth = EndWidth + 1;
   localparam logic [GroupWidth-1:0] LastGroup = GroupWidth'(Groups - 1);
+  localparam int unsigned SplitWidth = (SumWidth + 1) / 2;
+  localparam int unsigned UpperWidth = SumWidth - SplitWidth;
 
   typedef logic [ScanBins-1:0][SumWidth-1:0] group_t;
   typedef logic [2*ScanBins-1:0][SumWidth-1:0] span_t;
+
+  // carry-select add, both upper sums formed beside the lower one
+  function automatic logic [SumWidth-1:0] split_add(input logic [SumWidth-1:0] a,
+                                                    input logic [SumWidth-1:0] b);
+    logic [  SplitWidth:0] lower;
+    logic [UpperWidth-1:0] upper;
+    logic [UpperWidth-1:0] upper_carry;
+    lower = (SplitWidth + 1)'(a[SplitWidth-1:0]) + (SplitWidth + 1)'(b[SplitWidth-1:0]);
+    upper = a[SumWidth-1:SplitWidth] + b[SumWidth-1:SplitWidth];
+    upper_carry = a[SumWidth-1:SplitWidth] + b[SumWidth-1:SplitWidth] + 1'b1;
+    split_add = {lower[SplitWidth] ? upper_carry : upper, lower[SplitWidth-1:0]};
+  endfunction
 
   // read sequence
   logic scanning;
@@ -79,7 +93,7 @@ module lpw_pvf_peak
 
   // stage flags, index d for the stage d cycles after a read
   logic [11:1] valid;
-  logic [10:1] first;
+  logic [ 5:1] first;
   logic [11:1] last;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -89,7 +103,7 @@ module lpw_pvf_peak
       last  <= '0;
     end else begin
       valid <= {valid[10:1], reading};
-      first <= {first[9:1], start};
+      first <= {first[4:1], start};
       last  <= {last[10:1], last_read};
     end
   end
@@ -106,8 +120,9 @@ module lpw_pvf_peak
   end
 
   // running prefix over the histogram, one adder level a stage. The carry
-  // and the prefix are cleared at the start, so that no select sits in front
-  // of the carry add.
+  // from group to group is a single add, split so that no carry runs through
+  // all 23 bits, and it is cleared at the start so that no select sits in
+  // front of it.
   group_t pair_sum;
   group_t quad_sum;
   group_t group_prefix;
@@ -137,9 +152,9 @@ module lpw_pvf_peak
       prefix <= '0;
     end else if (valid[4]) begin
       for (int k = 0; k < ScanBins; k++) begin
-        prefix[k] <= carry + group_prefix[k];
+        prefix[k] <= split_add(carry, group_prefix[k]);
       end
-      carry <= carry + group_prefix[ScanBins-1];
+      carry <= split_add(carry, group_prefix[ScanBins-1]);
       prefix_prev <= prefix;
     end
   end
@@ -208,29 +223,33 @@ module lpw_pvf_peak
     end
   end
 
-  // running maximum, replaced only by a larger sum so that the lowest start stays
-  logic [GroupWidth-1:0] step_group;
+  // running maximum, replaced only by a larger sum so that the lowest start
+  // stays. It is cleared at the start, so that no select sits in front of the
+  // compare.
+  logic [GroupWidth-1:0] group_now;
   logic [BinIndexWidth-1:0] best_start;
   logic [SumWidth-1:0] best_sum;
   logic [MaxWindow-1:0][SumWidth-1:0] best_bins;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_group <= '0;
+      group_now <= '0;
+    end else if (start) begin
+      group_now <= '0;
     end else if (valid[10]) begin
-      step_group <= first[10] ? GroupWidth'(1) : step_group + 1'b1;
+      group_now <= group_now + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid[10]) begin
-      logic [GroupWidth-1:0] group_now;
-      logic [SumWidth-1:0] base;
+    if (start) begin
+      best_sum   <= '0;
+      best_start <= '0;
+      best_bins  <= '0;
+    end else if (valid[10]) begin
       span_t span;
-      group_now = first[10] ? '0 : step_group;
-      base = first[10] ? '0 : best_sum;
       span = {bins_delay[10], bins_delay[11]};
-      if (step_sum > base) begin
+      if (step_sum > best_sum) begin
         best_sum   <= step_sum;
         best_start <= BinIndexWidth'({group_now, step_end}) + 1'b1 - BinIndexWidth'(window_held);
         for (int i = 0; i < MaxWindow; i++) begin
@@ -238,10 +257,6 @@ module lpw_pvf_peak
           index = SpanWidth'(ScanBins + 1 + i) + SpanWidth'(step_end) - SpanWidth'(window_held);
           best_bins[i] <= (i < int'(window_held)) ? span[index] : '0;
         end
-      end else if (first[10]) begin
-        best_sum   <= '0;
-        best_start <= '0;
-        best_bins  <= '0;
       end
     end
   end

@@ -132,14 +132,22 @@ module lpw_pvf_vertex
   logic [MomentBytes-1:0][ByteWidth+RecipHighWidth-1:0] byte_high;
   logic [1:0][HalfProductWidth-1:0] half_product;
   logic [ProductWidth-1:0] product;
+  logic [RecipWidth-1:0] recip_upper;
 
+  // the upper half of N takes its own copy of R, loaded a step later, to halve
+  // the fanout of R into the byte products
   always_ff @(posedge clk) begin
+    if (step[2]) begin
+      recip_upper <= recip;
+    end
     if (step[3]) begin
       logic [MomentBytes*ByteWidth-1:0] moment_bytes;
       moment_bytes = (MomentBytes * ByteWidth)'(moment);
       for (int i = 0; i < MomentBytes; i++) begin
-        byte_low[i]  <= moment_bytes[i*ByteWidth+:ByteWidth] * recip[ByteWidth-1:0];
-        byte_high[i] <= moment_bytes[i*ByteWidth+:ByteWidth] * recip[RecipWidth-1:ByteWidth];
+        logic [RecipWidth-1:0] factor;
+        factor = (i < 2) ? recip : recip_upper;
+        byte_low[i]  <= moment_bytes[i*ByteWidth+:ByteWidth] * factor[ByteWidth-1:0];
+        byte_high[i] <= moment_bytes[i*ByteWidth+:ByteWidth] * factor[RecipWidth-1:ByteWidth];
       end
     end
     if (step[4]) begin
