@@ -36,7 +36,7 @@ ci-tools:
 
 # modules that both blocks use
 SHARED_MODULES = $(addprefix rtl/,lpw_apb_bridge.sv lpw_apb_core.sv lpw_apb_port.sv lpw_counter.sv \
-  lpw_egress_bank.sv lpw_event_framer.sv lpw_reset_sync.sv lpw_slot_claim.sv \
+  lpw_counter_bank.sv lpw_egress_bank.sv lpw_event_framer.sv lpw_reset_sync.sv lpw_slot_claim.sv \
   lpw_staged_config.sv lpw_sync.sv)
 
 # packages first, the base package ahead of those that import it, and the top last

@@ -18,9 +18,7 @@ module lpw_counters
 
   retire_t record;
   logic [CounterSlots-1:0][StepWidth-1:0] step_next;
-  logic [CounterSlots-1:0][StepWidth-1:0] step;
   logic [CounterSlots-1:0][CountValueWidth-1:0] value;
-  logic [SnapshotSeqWidth-1:0] snapshot_seq;
 
   // increments by slot, a discarded beat's candidates in IN and DISCARD together
   always_comb begin
@@ -48,58 +46,27 @@ module lpw_counters
     step_next[SlotNeSent] = StepWidth'(record.neutral_sent);
   end
 
-  // registered, so that the sum above never chains into a counter's add; every count
-  // of the record still reaches its counter at the same edge
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      step <= '0;
-    end else begin
-      step <= step_next;
-    end
-  end
-
-  for (genvar slot = 0; slot < CounterSlots; slot++) begin : g_slot
-    if (CounterPresent[slot]) begin : g_counter
-      lpw_counter #(
-          .WIDTH(CountValueWidth),
-          .STEP_WIDTH(StepWidth)
-      ) u_counter (
-          .clk(clk),
-          .rst_n(rst_n),
-          .clear(clear),
-          .snapshot(snapshot),
-          .step(step[slot]),
-          .value(value[slot]),
-          .snapshot_value(snapshot_value[slot])
-      );
-    end else if (slot == SlotSnapshotSeq) begin : g_snapshot_seq
-      logic unused_step;
-      assign unused_step = ^step[slot];
-      assign value[slot] = '0;
-      assign snapshot_value[slot] = CountValueWidth'(snapshot_seq);
-    end else begin : g_empty
-      logic unused_step;
-      assign unused_step = ^step[slot];
-      assign value[slot] = '0;
-      assign snapshot_value[slot] = '0;
-    end
-  end
-
-  // snapshot number, so that software can tell whether a snapshot write was performed
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snapshot_seq <= '0;
-    end else if (snapshot) begin
-      snapshot_seq <= snapshot_seq + 1'b1;
-    end
-  end
+  // The clear and the snapshot act one edge ahead of the step of their own cycle,
+  // and every count of a record still reaches its counter at one edge.
+  lpw_counter_bank #(
+      .SLOTS(CounterSlots),
+      .WIDTH(CountValueWidth),
+      .STEP_WIDTH(StepWidth),
+      .PRESENT(CounterPresent),
+      .SNAPSHOT_SEQ_SLOT(SlotSnapshotSeq),
+      .SNAPSHOT_SEQ_WIDTH(SnapshotSeqWidth),
+      .LATE_CONTROL(1'b0)
+  ) u_bank (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .snapshot(snapshot),
+      .step_next(step_next),
+      .value(value),
+      .snapshot_value(snapshot_value)
+  );
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) snapshot |=> snapshot_seq == $past(
-      snapshot_seq + 1'b1
-  ));
-  assert property (@(posedge clk) disable iff (!rst_n) !snapshot |=> $stable(snapshot_seq));
-
   // the sums of an event fit the step
   assert property (@(posedge clk) disable iff (!rst_n)
       retire_valid |-> int'(retire.charged_input.total) + 2 < 2 ** StepWidth &&

@@ -18,11 +18,7 @@ module lpw_pvf_counters
 
   pvf_retire_t record;
   logic [CounterSlots-1:0][StepWidth-1:0] step_next;
-  logic [CounterSlots-1:0][StepWidth-1:0] step;
-  logic clear_late;
-  logic snapshot_late;
   logic [CounterSlots-1:0][CountValueWidth-1:0] value;
-  logic [SnapshotSeqWidth-1:0] snapshot_seq;
 
   // increments by slot, a discarded beat's tracks in IN and DISCARDED together
   always_comb begin
@@ -44,66 +40,26 @@ module lpw_pvf_counters
     step_next[SlotTracksDropped] = StepWidth'(record.dropped);
   end
 
-  // The increments are registered so that the sum above never chains into a
-  // counter's add, and the clear and the snapshot are registered with them.
-  // Every counter register therefore holds what it would hold without the stage.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      step <= '0;
-      clear_late <= 1'b0;
-      snapshot_late <= 1'b0;
-    end else begin
-      step <= step_next;
-      clear_late <= clear;
-      snapshot_late <= snapshot;
-    end
-  end
-
-  for (genvar slot = 0; slot < CounterSlots; slot++) begin : g_slot
-    if (CounterPresent[slot]) begin : g_counter
-      lpw_counter #(
-          .WIDTH(CountValueWidth),
-          .STEP_WIDTH(StepWidth)
-      ) u_counter (
-          .clk(clk),
-          .rst_n(rst_n),
-          .clear(clear_late),
-          .snapshot(snapshot_late),
-          .step(step[slot]),
-          .value(value[slot]),
-          .snapshot_value(snapshot_value[slot])
-      );
-    end else if (slot == SlotSnapshotSeq) begin : g_snapshot_seq
-      logic unused_step;
-      assign unused_step = ^step[slot];
-      assign value[slot] = '0;
-      assign snapshot_value[slot] = CountValueWidth'(snapshot_seq);
-    end else begin : g_empty
-      logic unused_step;
-      assign unused_step = ^step[slot];
-      assign value[slot] = '0;
-      assign snapshot_value[slot] = '0;
-    end
-  end
-
-  // snapshot number
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snapshot_seq <= '0;
-    end else if (snapshot_late) begin
-      snapshot_seq <= snapshot_seq + 1'b1;
-    end
-  end
+  // the clear and the snapshot are registered with the step
+  lpw_counter_bank #(
+      .SLOTS(CounterSlots),
+      .WIDTH(CountValueWidth),
+      .STEP_WIDTH(StepWidth),
+      .PRESENT(CounterPresent),
+      .SNAPSHOT_SEQ_SLOT(SlotSnapshotSeq),
+      .SNAPSHOT_SEQ_WIDTH(SnapshotSeqWidth),
+      .LATE_CONTROL(1'b1)
+  ) u_bank (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .snapshot(snapshot),
+      .step_next(step_next),
+      .value(value),
+      .snapshot_value(snapshot_value)
+  );
 
 `ifndef SYNTHESIS
-  // snapshot number and one-edge snapshot
-  assert property (@(posedge clk) disable iff (!rst_n) snapshot_late |=> snapshot_seq == $past(
-      snapshot_seq + 1'b1
-  ));
-  assert property (@(posedge clk) disable iff (!rst_n) !snapshot_late |=> $stable(snapshot_seq));
-  assert property (@(posedge clk) disable iff (!rst_n) snapshot |=> snapshot_late ##1 !snapshot_late);
-  assert property (@(posedge clk) disable iff (!rst_n) !snapshot_late |=> $stable(snapshot_value));
-
   // every record balances by itself and fits the step
   assert property (@(posedge clk) disable iff (!rst_n)
       retire_valid |-> retire.event_out != retire.event_dropped);

@@ -10,6 +10,7 @@ rtl/lpw_staged_config.sv
 rtl/lpw_regfile.sv
 rtl/lpw_cdf_banks.sv
 rtl/lpw_counter.sv
+rtl/lpw_counter_bank.sv
 rtl/lpw_counters.sv
 rtl/lpw_control.sv
 dv/unit/tb_unit_pkg.sv

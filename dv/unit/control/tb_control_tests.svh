@@ -346,9 +346,9 @@ endtask
 // a balanced set near the top, forced into the counter flops for one cycle with the
 // counters' own step checks off, because the jump is no step
 `define LPW_FORCE_COUNTER(slot) \
-  force dut.u_counters.g_slot[slot].g_counter.u_counter.value = preload[slot];
+  force dut.u_counters.u_bank.g_slot[slot].g_counter.u_counter.value = preload[slot];
 `define LPW_RELEASE_COUNTER(slot) \
-  release dut.u_counters.g_slot[slot].g_counter.u_counter.value;
+  release dut.u_counters.u_bank.g_slot[slot].g_counter.u_counter.value;
 
 task automatic preload_counters();
   preload = '0;
