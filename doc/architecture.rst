@@ -296,11 +296,12 @@ The weighted pt is registered before the cuts compare it.
 Egress
 ~~~~~~
 
-Claims a slot of the two-event output buffer at 191 for every event, writes
-the passed charged candidates eight slots a cycle from its charged copy and
-then the kept neutrals, at positions from a running count. The buffer is banked
-eight ways by position in flops, each bank with its own write and read port,
-so eight writes for one event and a two-word read for another never collide.
+Claims a slot of the two-event output buffer at 191 for every event
+(``lpw_slot_claim``, see Shared modules), writes the passed charged candidates
+eight slots a cycle from its charged copy and then the kept neutrals, at
+positions from a running count. The buffer is banked eight ways by position
+in flops, each bank with its own write and read port, so eight writes for one
+event and a two-word read for another never collide.
 Each bank is an ``lpw_egress_bank``, which stores words of a type given as a
 parameter without reading them. Reading starts once the event's last write is
 done.
@@ -330,11 +331,12 @@ beat counts outside it, and its candidates go to ``IN`` and ``DISCARD`` at the
 same edge.
 
 Each counter is an ``lpw_counter``, a wrapping count with its snapshot
-register, generic in its widths. A register stage in front of the counters
-adds the discarded candidates of the cycle to the record's ``IN`` counts, so
-no counter's add follows another adder. The counters therefore change at the
-end of the cycle after ``count`` or a record is presented, which for a record
-is 214, its retire edge.
+register, generic in its widths, and the counters form an
+``lpw_counter_bank`` (see Shared modules). A register stage in front of the
+counters adds the discarded candidates of the cycle to the record's ``IN``
+counts, so no counter's add follows another adder. The counters therefore
+change at the end of the cycle after ``count`` or a record is presented, which
+for a record is 214, its retire edge.
 
 The bridge (``lpw_apb_bridge``) joins the APB half and the core half and
 carries one request struct (write, address, data, strobes) and one response
@@ -342,6 +344,50 @@ struct (read data, error). Both halves and the register file take the two
 types as parameters, which ``lpw_control`` binds, so another block can use the
 bridge with its own register file. The APB half gives read data only on a
 read that was not refused.
+
+Shared modules
+--------------
+
+Three pieces of control logic are modules that the primary-vertex finder and
+the jet finder use as well. Each is generic through parameters and type
+parameters, and the block-specific decode and counts stay outside it.
+
+``lpw_slot_claim`` holds the state of a two-slot output buffer: the occupancy,
+the write pointer, and the slot and outcome of the last claim
+(``event_slot``, ``event_drop``). A claim is kept when fewer than two slots
+are held, or when the older event's last beat is taken in the claim's cycle,
+because that slot is released at the same edge. A kept claim takes the slot
+of the write pointer and advances the pointer. A refused claim changes
+neither and marks the event as dropped. The egress claims at 191 and reads
+the slot and the outcome for every gathered group of the event, so a dropped
+event writes nothing and counts its words as dropped.
+
+``lpw_staged_config`` holds the staged and active copies of a configuration
+struct, given as a type parameter with its reset value as a parameter, the
+pending flag and the value of ``APPLY_EVENT``. The register file decodes the
+write and passes the staged copy with the written fields and a strobe. An
+apply request sets the pending flag, and the next first beat copies the
+staged copy into the active one, clears the flag and records the event's
+sequence number. Because the flag is still clear in the cycle of the apply, an
+apply performed with a first beat waits for the following one. The module
+gives ``cfg_next``, the staged copy while an apply is pending and the active
+one otherwise, which the ingest takes at a first beat and the CDF banks read
+for the bank in use. The register file refuses a staged write or a second
+apply while an apply is pending, and the module asserts that it sees neither.
+Lithophone-PUPPI passes ``cfg_t`` and ``CfgDefault``.
+
+``lpw_counter_bank`` is a bank of ``lpw_counter`` slots with one free slot
+for ``SNAPSHOT_SEQ``, the 16-bit number of snapshots. Its parameters
+give the slot count, the counter and step widths, the mask of the slots that
+hold a counter and the slot of ``SNAPSHOT_SEQ``. The block forms the step of
+every slot from its retire record and discard counts, and the bank registers
+the steps. With ``LATE_CONTROL`` set, the bank registers the clear and the
+snapshot with the steps, so every counter holds what it would hold without
+the stage and the snapshot registers load one edge after the write.
+Lithophone-PUPPI (``lpw_counters``) has 23 slots with ``SNAPSHOT_SEQ`` in
+slot 6 and slots 7 and 15 empty, and leaves ``LATE_CONTROL`` clear. A clear
+or a snapshot therefore acts at the edge of its write, and a record presented
+at 213 is counted at 214.
 
 Memories and wrappers
 ---------------------

@@ -23,10 +23,12 @@ takes the context when it starts.
 Every module carries the prefix ``lpw_pvf_`` except those shared with
 Lithophone-PUPPI: the APB bridge (``lpw_apb_bridge`` and its two halves, with
 the register request and response as type parameters), the counter
-(``lpw_counter``), the reset synchronizer, the egress buffer bank
-(``lpw_egress_bank``, with the beat as a type parameter) and the ingest's event
-framing (``lpw_event_framer``: pacing, forced close, discard, sequence number
-and fill buffer).
+(``lpw_counter``) and the counter bank (``lpw_counter_bank``), the staged
+configuration (``lpw_staged_config``), the reset synchronizer, the egress
+buffer bank (``lpw_egress_bank``, with the beat as a type parameter), the
+egress's slot claim (``lpw_slot_claim``) and the ingest's event framing
+(``lpw_event_framer``: pacing, forced close, discard, sequence number and fill
+buffer).
 
 Clocks and resets
 -----------------
@@ -171,6 +173,34 @@ Units
      - The shared bridge, the register file with staged and active
        configuration, the vertex registers and the counters with their
        snapshot.
+
+Shared modules
+--------------
+
+The Lithophone-PUPPI microarchitecture describes the three modules under
+Shared modules. The finder uses them as follows.
+
+The egress claims its slot through ``lpw_slot_claim`` at 141. The claim is
+kept when fewer than two events are held, or when the older event's last beat
+is taken in the claim's cycle. The associate's groups, the done and the read
+opening at 167 take the claim's slot and outcome (``event_slot``,
+``event_drop``), so a dropped event writes nothing to the buffer.
+
+The register file keeps the configuration in ``lpw_staged_config``, with
+``pvf_cfg_t`` as the type parameter and ``PvfCfgDefault`` as the reset value.
+It decodes the staged registers and passes the staged copy with the written
+fields, and the module holds both copies, the pending flag and the value of
+``APPLY_EVENT``. The ingest takes ``cfg_next`` at a first beat. The range
+checks of the window and the bin width on both copies stay in the register
+file.
+
+The counters are an ``lpw_counter_bank`` of 16 slots with ``SNAPSHOT_SEQ`` in
+slot 6 and slot 7 empty. ``lpw_pvf_counters`` forms each slot's step from the
+retire record and the discarded tracks. The bank is built with
+``LATE_CONTROL`` set, so the clear and the snapshot are registered with the
+steps, and the counter registers are loaded one edge after the write that
+requests a snapshot. The bridge performs no access in that cycle, which the
+register file asserts, so no read sees the registers before they load.
 
 Memories
 --------
