@@ -142,16 +142,28 @@ package tb_jet_pkg;
     counter_vec_t delta;
   } increment_t;
 
+  // a group of expect.txt that holds only if the timed apply of stim line LINE is taken by
+  // the event with sequence number TAKER
+  typedef struct {
+    int line;
+    int taker;
+    out_rec_t out;
+  } variant_t;
+
   // case contents
   int case_candidates;
   int case_jets;
   cfg_t event_cfg[int];
+  cfg_t event_cfg_late[int];
   out_rec_t out_exp[int];
   logic [63:0] out_words_exp[$];
   longint out_sums_exp[$];
   int discard_exp[int];
+  variant_t variants[$];
+  int variant_wait[int];
 
   // counter increments since the last core reset, at their clk edges
+  longint retire_edges[$];
   longint last_tlast_edge;
   longint last_apply_edge;
   increment_t increments[$];
@@ -390,24 +402,36 @@ package tb_jet_pkg;
   function automatic bit read_jet_stim(string path);
     cfg_t staged;
     cfg_t active;
+    cfg_t late;
+    bit   late_known;
     bit   opened;
     opened = read_stim(path, 1);
     if (case_header != "") read_header(case_header, path);
     else fail($sformatf("%s: no '# case' header", path));
     staged = cfg_default();
     active = cfg_default();
+    late_known = 0;
     foreach (stim[i]) begin
       case (stim[i].kind)
-        RecWrite: begin
-          if (!stim[i].err) begin
-            if (stim[i].addr == AddrControl && stim[i].data[0]) active = staged;
-            else cfg_write(staged, stim[i].addr, stim[i].data);
+        RecWrite, RecWriteAt: begin
+          if (!stim[i].err && stim[i].addr == AddrControl && stim[i].data[0]) begin
+            // the first event after a timed apply keeps the old configuration if it takes it late
+            late = active;
+            late_known = stim[i].kind == RecWriteAt;
+            active = staged;
+          end else if (!stim[i].err) begin
+            cfg_write(staged, stim[i].addr, stim[i].data);
           end
         end
-        RecEvent: event_cfg[stim[i].seq] = active;
+        RecEvent: begin
+          event_cfg[stim[i].seq] = active;
+          if (late_known) event_cfg_late[stim[i].seq] = late;
+          late_known = 0;
+        end
         RecResetCore: begin
           staged = cfg_default();
           active = cfg_default();
+          late_known = 0;
         end
         default: ;
       endcase
@@ -415,15 +439,43 @@ package tb_jet_pkg;
     return opened;
   endfunction
 
-  // J, C and A records belong to the O record before them
+  // a finished group of expect.txt, under a Y record or on its own
+  function automatic void add_group(out_rec_t out, bit is_variant, int line, int taker,
+                                    int words_left, string where);
+    if (words_left != 0)
+      fail($sformatf("%s: event %0d lacks %0d jet words", where, out.event_index, words_left));
+    if (!out.have_counts)
+      fail($sformatf("%s: event %0d lacks its C record", where, out.event_index));
+    if (is_variant) begin
+      variants.push_back('{line, taker, out});
+      variant_wait[out.event_index] = line;
+    end else if (out_exp.exists(out.event_index)) begin
+      fail($sformatf("%s: event %0d has two O records", where, out.event_index));
+    end else begin
+      out_exp[out.event_index] = out;
+    end
+  endfunction
+
+  // J, C and A records belong to the O record before them, and a Y record to the group after
+  // it. The records between "L COUNT" and "L end" stand for COUNT copies, whose O records count
+  // their event and sequence numbers on.
   function automatic bit read_expect(string path, int jets);
     int fd;
     string line;
     string token;
+    string lines[$];
+    int numbers[$];
+    int shifts[$];
+    string body[$];
+    int body_numbers[$];
+    int body_events;
+    int repeats;
+    bit in_body;
+    string words[$];
+    string where;
     int line_number;
     int items;
     int epoch;
-    int current;
     int words_left;
     int stim_line;
     int discarded;
@@ -431,6 +483,13 @@ package tb_jet_pkg;
     logic [63:0] word;
     longint sum;
     out_rec_t out;
+    bit have_group;
+    bit is_variant;
+    bit next_variant;
+    int variant_line;
+    int variant_taker;
+    int next_line;
+    int next_taker;
 
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -438,9 +497,9 @@ package tb_jet_pkg;
       return 0;
     end
     line_number = 0;
-    epoch = 0;
-    current = -1;
-    words_left = 0;
+    in_body = 0;
+    repeats = 0;
+    body_events = 0;
     while (!$feof(
         fd
     )) begin
@@ -449,17 +508,66 @@ package tb_jet_pkg;
       line_number++;
       if (blank_line(line)) continue;
       void'(first_token(line, token));
+      if (token == "L") begin
+        split_words(line, words);
+        if (words.size() == 2 && words[1] == "end" && in_body) begin
+          for (int r = 0; r < repeats; r++) begin
+            foreach (body[b]) begin
+              lines.push_back(body[b]);
+              numbers.push_back(body_numbers[b]);
+              shifts.push_back(r * body_events);
+            end
+          end
+          in_body = 0;
+        end else if (words.size() == 2 && !in_body && words[1].atoi() > 0) begin
+          repeats = words[1].atoi();
+          body.delete();
+          body_numbers.delete();
+          body_events = 0;
+          in_body = 1;
+        end else begin
+          fail($sformatf("%s:%0d: cannot parse '%s'", path, line_number, line));
+        end
+      end else if (in_body && token == "A") begin
+        fail($sformatf("%s:%0d: a discarded beat inside a repeated block", path, line_number));
+      end else if (in_body) begin
+        body.push_back(line);
+        body_numbers.push_back(line_number);
+        if (token == "O") body_events++;
+      end else begin
+        lines.push_back(line);
+        numbers.push_back(line_number);
+        shifts.push_back(0);
+      end
+    end
+    $fclose(fd);
+    if (in_body) fail($sformatf("%s: repeated block without its 'L end'", path));
+
+    epoch = 0;
+    words_left = 0;
+    have_group = 0;
+    is_variant = 0;
+    next_variant = 0;
+    variant_line = 0;
+    variant_taker = 0;
+    foreach (lines[k]) begin
+      line  = lines[k];
+      where = $sformatf("%s:%0d", path, numbers[k]);
+      void'(first_token(line, token));
       items = 0;
-      if (token != "J" && words_left != 0) begin
-        fail($sformatf(
-             "%s:%0d: event %0d lacks %0d jet words", path, line_number, current, words_left));
+      if (token inside {"X", "O", "Y"} && have_group) begin
+        add_group(out, is_variant, variant_line, variant_taker, words_left, where);
+        have_group = 0;
         words_left = 0;
       end
       case (token)
         "X": begin
           epoch++;
-          current = -1;
-          items   = 1;
+          items = 1;
+        end
+        "Y": begin
+          items = $sscanf(line, "%s %d %d", token, next_line, next_taker) - 2;
+          next_variant = items == 1;
         end
         "O": begin
           items = $sscanf(
@@ -475,25 +583,25 @@ package tb_jet_pkg;
           ) - 6;
           if (items == 1) begin
             out = '{default: 0};
-            out.event_index = number[0];
+            out.event_index = number[0] + shifts[k];
             out.epoch = epoch;
-            out.seq = number[1];
+            out.seq = (number[1] + shifts[k]) & 16'hFFFF;
             out.truncated = number[2] != 0;
             out.overlong = number[3] != 0;
             out.seeds_left = number[4] != 0;
             out.kept = number[5];
             out.first_word = out_words_exp.size();
-            out.words = jets;
-            current = out.event_index;
             words_left = jets;
-            if (out_exp.exists(current))
-              fail($sformatf("%s:%0d: event %0d has two O records", path, line_number, current));
-            out_exp[current] = out;
+            have_group = 1;
+            is_variant = next_variant;
+            variant_line = next_line;
+            variant_taker = next_taker;
+            next_variant = 0;
           end
         end
         "J": begin
           items = $sscanf(line, "%s %h %d", token, word, sum) - 2;
-          if (items == 1 && words_left > 0) begin
+          if (items == 1 && have_group && words_left > 0) begin
             out_words_exp.push_back(word);
             out_sums_exp.push_back(sum);
             words_left--;
@@ -513,14 +621,14 @@ package tb_jet_pkg;
               number[4],
               number[5]
           ) - 6;
-          if (items == 1 && current >= 0) begin
-            out_exp[current].particles_in = number[0];
-            out_exp[current].below_cut = number[1];
-            out_exp[current].particles_truncated = number[2];
-            out_exp[current].clustered = number[3];
-            out_exp[current].unclustered = number[4];
-            out_exp[current].jets_found = number[5];
-            out_exp[current].have_counts = 1;
+          if (items == 1 && have_group && words_left == 0) begin
+            out.particles_in = number[0];
+            out.below_cut = number[1];
+            out.particles_truncated = number[2];
+            out.clustered = number[3];
+            out.unclustered = number[4];
+            out.jets_found = number[5];
+            out.have_counts = 1;
           end else begin
             items = 0;
           end
@@ -531,13 +639,10 @@ package tb_jet_pkg;
         end
         default: items = 0;
       endcase
-      if (items != 1) fail($sformatf("%s:%0d: cannot parse '%s'", path, line_number, line));
+      if (items != 1) fail($sformatf("%s: cannot parse '%s'", where, line));
     end
-    $fclose(fd);
-    if (words_left != 0)
-      fail($sformatf("%s: event %0d lacks %0d jet words", path, current, words_left));
-    foreach (out_exp[i])
-    if (!out_exp[i].have_counts) fail($sformatf("%s: event %0d lacks its C record", path, i));
+    if (have_group) add_group(out, is_variant, variant_line, variant_taker, words_left, path);
+    if (next_variant) fail($sformatf("%s: Y record without a group after it", path));
     return 1;
   endfunction
 
@@ -587,6 +692,7 @@ package tb_jet_pkg;
     last_event_edge = -RetireCycles - 1;
     last_tlast_edge = -RetireCycles - 1;
     last_apply_edge = -RetireCycles - 1;
+    retire_edges.delete();
   endfunction
 
   function automatic void add_increment(longint at, counter_vec_t delta);
@@ -666,6 +772,12 @@ package tb_jet_pkg;
           value[c] - snapshot_last[c] < 32'h8000_0000, $sformatf(
           "%s: counter %s falls from %0d to %0d", where, CounterName[c], snapshot_last[c], value[c]
           ));
+    if (first == last)
+      foreach (retire_edges[r]) begin
+        if (first == retire_edges[r] - 1) cover_hit("snapshot_before_retire_edge");
+        if (first == retire_edges[r]) cover_hit("snapshot_at_retire_edge");
+        if (first == retire_edges[r] + 1) cover_hit("snapshot_after_retire_edge");
+      end
     if (matched.size() > 0) baselines = matched;
     if (clear && cleared.size() > 0) baselines = cleared;
     if (sums[0] != sums[sums.size()-1]) cover_hit("snapshot_increment_in_window");

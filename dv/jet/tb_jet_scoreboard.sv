@@ -71,10 +71,16 @@ module tb_jet_scoreboard
   int out_order[$];
   bit claimed[int];
 
+  // first and last beat edges of every event, for the timed applies
+  longint event_t0[int];
+  longint event_last[int];
+  int applies_resolved;
+
   // output side
   bit out_active;
   bit out_ignore;
   int out_seq;
+  int out_seq_before;
   int out_beat;
   bit first_valid_seen;
   bit expect_valid;
@@ -120,6 +126,7 @@ module tb_jet_scoreboard
     beat_index = 0;
     epoch_now = 0;
     pending = 0;
+    applies_resolved = 0;
     restart();
   end
 
@@ -149,6 +156,8 @@ module tb_jet_scoreboard
     have_prev = 0;
     event_count = 0;
     events.delete();
+    event_t0.delete();
+    event_last.delete();
     seen.delete();
     claim_next = 0;
     retire_next = 0;
@@ -161,6 +170,7 @@ module tb_jet_scoreboard
     out_active = 0;
     out_ignore = 0;
     out_beat = 0;
+    out_seq_before = -1;
     first_valid_seen = 0;
     expect_valid = 0;
     last_out_edge = -1;
@@ -247,6 +257,7 @@ module tb_jet_scoreboard
             dropped: 0
         };
         last_event_edge = edge_count;
+        event_t0[seq] = edge_count;
         if (edge_count - last_apply_edge <= NearCycles) cover_hit("apply_before_first_beat");
         if (have_prev) begin
           check(edge_count - prev_t0 >= SlotCycles, $sformatf(
@@ -275,7 +286,10 @@ module tb_jet_scoreboard
       default: ;
     endcase
 
-    if (s_tlast) last_tlast_edge = edge_count;
+    if (s_tlast) begin
+      last_tlast_edge = edge_count;
+      event_last[current_index] = edge_count;
+    end
 
     // a discarded beat counts its particles a fixed number of cycles after its acceptance
     if (in_state == InDiscard) begin
@@ -379,6 +393,14 @@ module tb_jet_scoreboard
     claim_next++;
     index = events[seq].event_index;
     claimed[index] = 1;
+    if (variant_wait.exists(index)) begin
+      fail($sformatf(
+           "event %0d claimed before APPLY_EVENT told which apply of stim line %0d took",
+           index,
+           variant_wait[index]
+           ));
+      variant_wait.delete(index);
+    end
     if (!out_exp.exists(index)) begin
       // only a core reset before the retire edge may cut off an event without a record
       events[seq].dropped = 1;
@@ -406,6 +428,38 @@ module tb_jet_scoreboard
       out_order.push_back(seq);
     end
     add_increment(events[seq].t0 + RetireCycles, counts);
+    retire_edges.push_back(events[seq].t0 + RetireCycles);
+  endfunction
+
+  // The event that APPLY_EVENT names after a timed apply chooses the case's group of every
+  // event whose outcome depends on the apply.
+  function automatic void resolve_apply(timed_apply_t apply);
+    string where;
+    int taker;
+    int found;
+    where = $sformatf("apply of stim line %0d", apply.line);
+    taker = apply_taker(apply, event_t0, event_last, event_count);
+    if (taker < 0) return;
+    found = 0;
+    foreach (variants[v]) begin
+      int index;
+      if (variants[v].line != apply.line) continue;
+      index = variants[v].out.event_index;
+      found++;
+      if (variants[v].taker != (taker & 16'hFFFF) || !variant_wait.exists(index)) continue;
+      out_exp[index] = variants[v].out;
+      variant_wait.delete(index);
+      if (variants[v].taker != variants[v].out.seq) event_cfg[index] = event_cfg_late[index];
+      cover_hit("apply_timed");
+    end
+    check(found > 0, $sformatf("%s: the case gives no outcome of it", where));
+    foreach (variant_wait[index])
+    check(variant_wait[index] != apply.line, $sformatf(
+          "%s: taken by event %0d, for which the case gives no group of event %0d",
+          where,
+          taker,
+          index
+          ));
   endfunction
 
   function automatic void retire();
@@ -488,6 +542,8 @@ module tb_jet_scoreboard
       if (!out_ignore) begin
         check(out_beat == EventBeats, $sformatf(
               "event %0d: %0d beats, expected %0d", out_seq, out_beat, EventBeats));
+        if (exp.seq == 0 && out_seq_before == 16'hFFFF) cover_hit("sequence_wrap");
+        out_seq_before = exp.seq;
         void'(out_order.pop_front());
         occupied--;
         pending--;
@@ -600,6 +656,10 @@ module tb_jet_scoreboard
       // a slot freed by this cycle's last beat can take this cycle's claim
       if (claim_next < event_count && events[claim_next].t0 + ClaimCycles <= edge_count) claim();
       if (retire_next < claim_next && events[retire_next].t0 + RetireCycles <= edge_count) retire();
+      while (applies_resolved < timed_applies.size()) begin
+        resolve_apply(timed_applies[applies_resolved]);
+        applies_resolved++;
+      end
     end
 
     // drain service for the stimulus

@@ -255,6 +255,12 @@ module tb_jet_top
             "the case has a record of event %0d, which never reached its claim", i));
     foreach (discard_exp[line])
       fail($sformatf("the case has an A record of stim line %0d, which was not discarded", line));
+    foreach (variant_wait[index])
+      fail($sformatf(
+           "event %0d waits for the apply of stim line %0d, which was never read back",
+           index,
+           variant_wait[index]
+           ));
   endtask
 
   task automatic summary();
@@ -271,6 +277,7 @@ module tb_jet_top
   endtask
 
   task automatic finish();
+    apply_covers();
     summary();
     if (checks_failed > 0) $fatal(1, "tb_jet_top: %0d checks failed", checks_failed);
     $finish;
@@ -378,7 +385,18 @@ module tb_jet_top
         "counter_harvest",
         "snapshot_reset_completed",
         "snapshot_reset_performed",
-        "snapshot_reset_lost"
+        "snapshot_reset_lost",
+        "apply_timed",
+        "apply_at_first_beat_minus_1",
+        "apply_at_first_beat",
+        "apply_at_first_beat_plus_1",
+        "apply_at_last_beat_minus_1",
+        "apply_at_last_beat",
+        "apply_at_last_beat_plus_1",
+        "snapshot_before_retire_edge",
+        "snapshot_at_retire_edge",
+        "snapshot_after_retire_edge",
+        "sequence_wrap"
     };
     foreach (names[i]) cover_declare(names[i]);
 
