@@ -132,6 +132,7 @@ synth:
 header:
 	python3 dv/unit/control/check_regs.py
 	python3 dv/unit/control/check_pvf_regs.py
+	python3 dv/unit/control/check_jet_regs.py
 
 MUTANT_TESTS ?= alpha control egress ingest stats weight
 # units of the primary-vertex finder whose rows run, added as each unit's own tests first pass

@@ -1,0 +1,59 @@
+#ifndef LPW_JET_REGS_H
+#define LPW_JET_REGS_H
+
+/* seeded-cone jet finder register map, byte addresses on the APB slave */
+
+#define LPW_JET_ID 0x000u
+#define LPW_JET_CONTROL 0x004u
+#define LPW_JET_STATUS 0x008u
+#define LPW_JET_APPLY_EVENT 0x00Cu
+#define LPW_JET_CONE_R2 0x010u
+#define LPW_JET_SEED_PT 0x014u
+#define LPW_JET_CONSTITUENT_PT 0x018u
+
+/* counters */
+#define LPW_JET_EVENTS_IN 0x100u
+#define LPW_JET_EVENTS_OUT 0x104u
+#define LPW_JET_EVENTS_DROPPED 0x108u
+#define LPW_JET_EVENTS_OVERLONG 0x10Cu
+#define LPW_JET_EVENTS_TRUNCATED 0x110u
+#define LPW_JET_EVENTS_SEEDS_LEFT 0x114u
+#define LPW_JET_SNAPSHOT_SEQ 0x118u
+#define LPW_JET_JETS_FOUND 0x11Cu
+#define LPW_JET_PARTICLES_IN 0x120u
+#define LPW_JET_PARTICLES_BELOW_CUT 0x124u
+#define LPW_JET_PARTICLES_TRUNCATED 0x128u
+#define LPW_JET_PARTICLES_DISCARDED 0x12Cu
+#define LPW_JET_PARTICLES_CLUSTERED 0x130u
+#define LPW_JET_PARTICLES_UNCLUSTERED 0x134u
+#define LPW_JET_JETS_SENT 0x138u
+#define LPW_JET_JETS_DROPPED 0x13Cu
+
+/* values and fields */
+#define LPW_JET_ID_VALUE 0x4C4A0100u
+
+#define LPW_JET_CONTROL_APPLY (1u << 0)
+#define LPW_JET_CONTROL_CLEAR (1u << 1)
+#define LPW_JET_CONTROL_SNAPSHOT (1u << 2)
+
+#define LPW_JET_STATUS_APPLY_PENDING (1u << 0)
+
+#define LPW_JET_EVENT_SEQ_MASK 0xFFFFu
+#define LPW_JET_EVENT_SEEN (1u << 16)
+
+/* cone radius squared in (pi/720)^2 units, pt in 0.25 GeV */
+#define LPW_JET_CONE_R2_SHIFT 0
+#define LPW_JET_CONE_R2_MASK 0x1FFFFu
+#define LPW_JET_SEED_PT_SHIFT 0
+#define LPW_JET_SEED_PT_MASK 0xFFFFu
+#define LPW_JET_CONSTITUENT_PT_SHIFT 0
+#define LPW_JET_CONSTITUENT_PT_MASK 0xFFFFu
+
+#define LPW_JET_SNAPSHOT_SEQ_MASK 0xFFFFu
+
+/* reset values */
+#define LPW_JET_CONE_R2_RESET 8404u
+#define LPW_JET_SEED_PT_RESET 20u
+#define LPW_JET_CONSTITUENT_PT_RESET 4u
+
+#endif
