@@ -40,11 +40,29 @@ PVF_UNITS = [
     ("control", ["lpw_pvf_control*.sv", "lpw_pvf_regfile*.sv", "lpw_pvf_counters*.sv"], "dv/pvf/pvf_regs"),
 ]
 
+# the jet finder's units; the framer, counter and APB bridge stay with the released blocks' draws,
+# and the slot claim and staged configuration, which no released draw takes, join egress and control
+JET_UNITS = [
+    ("ingest", ["lpw_jet_ingest*.sv"], "dv/jet/jet_mixed_random"),
+    ("sorter", ["lpw_jet_sorter*.sv"], "jet_sorter"),
+    ("cluster", ["lpw_jet_cluster*.sv"], "jet_cluster"),
+    ("sums", ["lpw_jet_sums*.sv"], "jet_cluster"),
+    ("axis", ["lpw_jet_axis*.sv"], "jet_axis"),
+    ("rank", ["lpw_jet_rank*.sv"], "dv/jet/jet_equal_pt"),
+    ("egress", ["lpw_jet_egress*.sv", "lpw_slot_claim.sv"], "dv/jet/jet_snapshot"),
+    ("control", ["lpw_jet_control*.sv", "lpw_jet_regfile*.sv", "lpw_jet_counters*.sv",
+                 "lpw_staged_config.sv"], "dv/jet/jet_regs"),
+]
+
 # table, seed stem and id prefix of each block
 BLOCKS = {
     "lpw": (TABLE, "lithophone-puppi-mutants", "m", UNITS),
     "pvf": (TABLE.with_name("pvf_mutants.tsv"), "lithophone-pvf-mutants", "p", PVF_UNITS),
+    "jet": (TABLE.with_name("jet_mutants.tsv"), "lithophone-jet-mutants", "j", JET_UNITS),
 }
+
+# blocks whose draws skip the lines that other blocks' tables already hold in shared files
+SHARED_WITH = {"jet": ["lpw", "pvf"]}
 
 SKIP_FIRST_WORDS = {
     "module", "endmodule", "import", "input", "output", "inout", "parameter", "localparam",
@@ -701,6 +719,8 @@ def main():
     if args.table.exists() and f"# draw {args.draw}:" in args.table.read_text():
         sys.exit(f"{args.table} already holds draw {args.draw}")
     taken = {(row["file"], row["old"]) for row in existing}
+    for other in SHARED_WITH.get(args.block, []):
+        taken |= {(row["file"], row["old"]) for row in read_table(BLOCKS[other][0])}
     pool = [entry for entry in pool if (entry["file"], entry["text"].strip()) not in taken]
     missing = set(units) - {entry["unit"] for entry in pool}
     if missing:
