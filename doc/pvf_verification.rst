@@ -74,6 +74,9 @@ register data and words, which are hexadecimal.
      - meaning
    * - ``W ADDR DATA ERR``
      - APB write, with the ``pslverr`` that the model gives.
+   * - ``W ADDR DATA ERR at IDLE``
+     - APB write placed ``IDLE`` cycles after the first beat of the event
+       before it (see Timed writes).
    * - ``R ADDR DATA ERR``
      - APB read, with the data and ``pslverr`` that the model gives.
    * - ``E INDEX IDLE``
@@ -94,6 +97,10 @@ register data and words, which are hexadecimal.
        cycles. ``presetn`` is released first, on a falling ``pclk`` edge,
        and ``rst_n`` on the next falling ``clk`` edge. The testbench expects
        a core reset.
+   * - ``L COUNT`` ... ``L end``
+     - The records between them, replayed ``COUNT`` times. The ``INDEX`` of
+       each ``E`` record grows by the number of events in the block at every
+       copy. Resets are not allowed inside.
 
 .. list-table:: Records of ``expect.txt``, one group an event
    :header-rows: 1
@@ -114,6 +121,13 @@ register data and words, which are hexadecimal.
        close, and its track count.
    * - ``X``
      - A core reset. Later groups belong to the next epoch.
+   * - ``Y LINE SEQ``
+     - The group after it holds if the timed apply of ``stim.txt`` line
+       ``LINE`` is taken by the event with sequence number ``SEQ``.
+   * - ``L COUNT`` ... ``L end``
+     - The groups between them, standing for ``COUNT`` copies whose ``O``
+       records count ``INDEX`` and ``SEQ`` on (``SEQ`` modulo 2^16). They
+       may hold no ``A`` record.
 
 An event that a core reset cuts off before its retire edge has no group. The
 case writer decides this from bounds on the replay delays and refuses to write
@@ -125,7 +139,8 @@ Replay rules
 The records of ``stim.txt`` are performed in file order by their own
 process. An event waits until every earlier APB record has completed, and an
 APB record waits until every earlier beat has been accepted, so an apply
-written between two events takes effect at the second. A ``D`` record waits
+written between two events takes effect at the second. Timed writes are the
+exception, as described below. A ``D`` record waits
 until every event has left or been dropped and the output has been idle for
 300 cycles. The host then reads ``VERTEX_EVENT``, ``VERTEX`` and
 ``VERTEX_SUM`` and compares them with the ``O`` and ``V`` records of the last
@@ -161,6 +176,39 @@ when it predicted the drop, and the ``A`` counts 3 cycles after the edge at
 which the beat is accepted. A snapshot must equal the count before one edge of
 its window, less the count at the last clear, whose edge is as uncertain and
 is narrowed by the next snapshot.
+
+Timed writes
+~~~~~~~~~~~~
+
+A timed write (``W ... at IDLE``) starts its setup phase on the first ``pclk``
+edge ``IDLE`` cycles after the first beat of the event before it, and the
+events after it do not wait for it. The test fails if the host is still busy
+at that time. A snapshot or clear is followed by the counter reads of a ``K``
+record. An apply is followed by a read of ``APPLY_EVENT`` four cycles after
+the second event after it has opened, or the first if an APB record comes
+before a second.
+
+An apply performed at an edge is taken by the first event whose first beat
+comes after that edge. ``APPLY_EVENT`` must name an event that one edge of
+the write's window leads to. For every event whose outcome depends on the
+apply, the case must hold a ``Y`` group that names that event, and the event
+is scored against it. The testbench takes the event's configuration for the
+``pv`` flags from the stimulus, and for an event that the apply reached too
+late, the configuration from before the apply. The case writer gives an apply
+placed near a first beat two groups of that event, one for each outcome, and
+one placed near a last beat a single group of the next event.
+
+With ``pclk`` at the period of ``clk``, the bridge performs every write the
+same number of ``clk`` edges after its setup phase. Each timed apply bounds
+that delay, because the first beat of the event that took it comes after the
+perform edge and the first beat of the event before that one does not. The
+delay is known once the bounds meet, and from then on every snapshot and
+clear is checked at its one edge. Two bounds that do not overlap fail the
+test, and so does a case with timed applies that leaves the delay open. The
+delay is found from the rule for an apply that meets a first beat, so an
+error of one edge in that rule would read as a delay one edge longer. The
+retire-edge snapshots, which use the same delay, then fail unless the retire
+edge is off by one edge in the same direction.
 
 Checkers
 --------
@@ -223,6 +271,11 @@ Checkers
        core reset. At the end the snapshots taken with a clear and the last
        one add up to the totals of the ``C`` and ``A`` records, corrected for
        the observed drops, and every record of the case has been met.
+   * - apply timing
+     - After every timed apply, ``APPLY_EVENT`` names an event that an edge
+       of the write's window leads to, and the case gives a group for it.
+       With ``pclk`` at the period of ``clk``, one perform delay fits every
+       timed apply.
    * - APB
      - ``pready`` and ``pslverr`` are known in the access phase, read data is
        known on a performed read, and ``pready``, ``pslverr`` and ``prdata``
@@ -352,6 +405,26 @@ Tests
      - random 80 %, 400 of 600 cycles stalled
      - The build of 32 tracks and 64 bins: truncation at 32, overlong
        events, every ``width_shift`` up to 6, and a wide retune.
+   * - apply_timing, apply_timing_random
+     - apply_timing
+     - always, random 80 %
+     - Timed applies whose setup phase starts 11 cycles to 1 cycle before an
+       event's first beat, and 11 cycles to 1 cycle before an event's last
+       beat, each changing the track cuts. ``pclk`` equals ``clk``.
+   * - retire_edge
+     - retire_edge
+     - always
+     - The first-beat applies of apply_timing, then timed snapshots whose
+       setup phase starts 11 cycles to 1 cycle before the retire edge of the
+       event before them, each checked at its one edge. ``pclk`` equals
+       ``clk``.
+   * - seq_wrap
+     - seq_wrap
+     - always
+     - 65,540 events, 65,536 of them one repeated event, so that the
+       sequence number wraps from 65535 to 0, then an apply, a drain and
+       counter reads. It runs for about 5.6 million cycles and is left out of
+       coverage runs.
 
 Cover points
 ------------
@@ -459,6 +532,23 @@ the regions and the dz cut from every output track.
        with no first beat between, and a first beat at most 16 cycles after
        an apply completes
      - cfg_last_beat and most tests with a retune
+   * - ``apply_timed``
+     - an event scored against the group that ``APPLY_EVENT`` chose
+     - the apply_timing and retire_edge tests
+   * - ``apply_at_first_beat_minus_1``, ``apply_at_first_beat``,
+       ``apply_at_first_beat_plus_1``
+     - a timed apply performed one edge before an event's first beat, at it
+       and one edge after it, counted once the delay is known
+     - the apply_timing and retire_edge tests
+   * - ``apply_at_last_beat_minus_1``, ``apply_at_last_beat``,
+       ``apply_at_last_beat_plus_1``
+     - the same at an event's last beat
+     - the apply_timing tests
+   * - ``snapshot_before_retire_edge``, ``snapshot_at_retire_edge``,
+       ``snapshot_after_retire_edge``
+     - a snapshot performed one edge before an event's retire edge, at it
+       (without the event's counts) and one edge after it (with them)
+     - retire_edge
    * - ``vertex_readback``, ``drain``, ``counter_balance``, ``snapshot``,
        ``snapshot_seq``
      - the vertex registers after a drain and the counter checks ran
@@ -507,10 +597,14 @@ Model tests
 worked by hand (the reciprocal table, bins and cuts, the peak rules, the
 vertex, the mean limit, the region and ``pv`` rule) and its accuracy target.
 ``dv/model/test_pvf_model.py`` checks the transaction model's event, register
-and counter behavior on small cases, several with answers worked by hand, and
+and counter behavior on small cases, several with answers worked by hand, the
+sequence number's wrap, the records of timed applies and repeated events, and
 that the committed cases equal what ``make pvf-cases`` writes. Each runs as a
-script, prints one line a test and exits with an error if one fails. No make
-target runs them.
+script, prints one line a test and exits with an error if one fails.
+``make test`` runs both as the tests ``model.test_pvf_arith`` and
+``model.test_pvf_model``, which pass when the script exits with zero, prints
+at least one ``pass`` line and no ``FAIL`` line. Coverage runs leave them
+out.
 
 Coverage
 --------
@@ -541,10 +635,13 @@ reason in ``dv/coverage/exclusions.txt``. The report is written to
      - 100% of 358 branches
    * - cover points
      - every one
-     - all 85 hit
+     - all 95 hit
 
-The figures are those of the RTL with the shared event framer, whose 10 lines
-and 15 branches count in both blocks. With ``JOBS=8`` the run of both blocks
+The line and branch figures are those of the RTL with the shared event
+framer, whose 10 lines and 15 branches count in both blocks. They were not
+measured again after the shared slot claim, staged configuration and counter
+bank came in. The cover point figure is from a run of ``make coverage`` with
+the timed-write tests. With ``JOBS=8`` the run of both blocks
 took 6 minutes 55 seconds, on a machine that other work shared. The three
 exclusions of the block's own files are the event framer's default state arm,
 the staged write's default arm, and the reciprocal table's constant
@@ -567,17 +664,18 @@ The plusargs are ``+case=DIR``, ``+seed=N``, ``+ready=MODE``,
 ``TB_TRACKS`` and ``TB_BINS`` set ``TRACKS`` and ``BINS``. Every line of
 ``dv/pvf/tests.txt`` names a test, its case and its seed, followed by
 plusargs. Words ``tracks=N`` and ``bins=N`` among them run the test on that
-build, which is built once for all the tests that name it. The simulator
-commands of the project are listed in ``tools/``.
+build, which is built once for all the tests that name it, and
+``coverage=no`` leaves the test out of coverage runs. The simulator commands
+of the project are listed in ``tools/``.
 
 Limits
 ------
 
 The cases other than ``reduced`` are written for 128 tracks and 256 bins and
-run only on that build. The replay orders every APB record after the beats
-before it and every event after the APB records before it, so an apply can
-meet neither an event's last beat nor a first beat in the same cycle. No
-top-level test reaches those two cases of the interface specification, and
-``apply_after_last_beat`` and ``apply_before_first_beat`` count the nearest
-that the replay gives. No test reaches the wrap of the sequence number at 2^16, of a counter
-at 2^32 or of ``SNAPSHOT_SEQ`` at 2^16.
+run only on that build. Only timed writes meet a first or last beat at a
+chosen cycle, and the exact-cycle cover points rest on the perform delay
+found by the timed applies, which holds only while ``pclk`` runs at the
+period of ``clk``. seq_wrap runs in the simulator of ``make test`` only,
+because a Verilator build without coverage took 11 minutes for it, so its
+``sequence_wrap`` count is printed but is not a cover point of the table. No
+test reaches the wrap of a counter at 2^32 or of ``SNAPSHOT_SEQ`` at 2^16.

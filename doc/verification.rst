@@ -56,7 +56,8 @@ Replay rules
 The records of ``stim.txt`` are performed in file order by their own
 process. An event waits until every earlier APB record has completed, and an
 APB record waits until every earlier beat has been accepted, so an apply
-written between two events takes effect at the second. A ``D`` record waits
+written between two events takes effect at the second. Timed writes are the
+exception, as described below. A ``D`` record waits
 until every event has left or been dropped and the output has been idle for
 300 cycles. The testbench then reads ``STAT_EVENT`` and the ``STAT`` registers
 of every region in use and compares them with the ``S`` records of the last
@@ -121,6 +122,40 @@ the write was not performed. The counter registers must then still hold the
 last snapshot, and the host writes ``CONTROL`` again as software would. Any
 other value, or a write that completed and is not counted, fails the test.
 
+Timed writes
+~~~~~~~~~~~~
+
+A stimulus record ``W ADDR DATA ERR at IDLE`` is a timed write. Its setup
+phase starts on the first ``pclk`` edge ``IDLE`` cycles after the first beat
+of the event before it, and the events after it do not wait for it. The test
+fails if the host is still busy at that time. A snapshot or clear is followed
+by the counter reads of a ``K`` record. An apply is followed by a read of
+``APPLY_EVENT`` four cycles after the second event after it has opened, or
+the first if an APB record comes before a second.
+
+An apply performed at an edge is taken by the first event whose first beat
+comes after that edge. ``APPLY_EVENT`` must name an event that one edge of
+the write's window leads to. In ``expect.txt`` a record ``Y LINE SEQ`` before
+an event's group says that the group holds if the timed apply of ``stim.txt``
+line ``LINE`` is taken by event ``SEQ``, and the event is scored against the
+group that names the event read back. The case writer gives an apply placed
+near a first beat two groups of that event, one for each outcome, and one
+placed near a last beat a single group of the next event. The ``N`` records
+follow the first group of every event, and the testbench moves them by the
+difference of the ``C`` records when it chooses another.
+
+With ``pclk`` at the period of ``clk``, the bridge performs every write the
+same number of ``clk`` edges after its setup phase. Each timed apply bounds
+that delay, because the first beat of the event that took it comes after the
+perform edge and the first beat of the event before that one does not. The
+delay is known once the bounds meet, and from then on every snapshot and
+clear is checked at its one edge. Two bounds that do not overlap fail the
+test, and so does a case with timed applies that leaves the delay open. The
+delay is found from the rule for an apply that meets a first beat, so an
+error of one edge in that rule would read as a delay one edge longer. The
+retire-edge snapshots, which use the same delay, then fail unless the retire
+edge is off by one edge in the same direction.
+
 Checkers
 --------
 
@@ -180,6 +215,11 @@ Checkers
        ``N`` record corrected for the observed drops and for the clears, the
        snapshots taken with a clear add up with the last one to those totals,
        and the ``C`` and ``A`` records add up to the ``N`` records.
+   * - apply timing
+     - After every timed apply, ``APPLY_EVENT`` names an event that an edge
+       of the write's window leads to, and the case gives a group for it.
+       With ``pclk`` at the period of ``clk``, one perform delay fits every
+       timed apply.
    * - APB
      - ``pready`` and ``pslverr`` are known in the access phase, and read
        data is known on a performed read. A write with ``pstrb`` of 0111 is
@@ -303,6 +343,19 @@ Tests
      - random 80 %, 400 of 600 cycles stalled
      - The 16-lane build: truncation at 16 a class, overlong events and
        drops.
+   * - apply_timing, apply_timing_random
+     - apply_timing
+     - always, random 80 %
+     - Timed applies whose setup phase starts 11 cycles to 1 cycle before an
+       event's first beat, and 11 cycles to 1 cycle before an event's last
+       beat, each changing the cuts of region 0. ``pclk`` equals ``clk``.
+   * - retire_edge
+     - retire_edge
+     - always
+     - The first-beat applies of apply_timing, then timed snapshots whose
+       setup phase starts 11 cycles to 1 cycle before the retire edge of the
+       event before them, each checked at its one edge. ``pclk`` equals
+       ``clk``.
 
 Cover points
 ------------
@@ -386,6 +439,33 @@ The testbench prints every cover point with its count as
      - a write of ``snapshot`` and ``clear`` completed before the APB reset,
        abandoned by it and performed, abandoned and not performed
      - the snapshot_reset tests
+   * - ``apply_timed``
+     - an event scored against the group that ``APPLY_EVENT`` chose
+     - the apply_timing and retire_edge tests
+   * - ``apply_at_first_beat_minus_1``, ``apply_at_first_beat``,
+       ``apply_at_first_beat_plus_1``
+     - a timed apply performed one edge before an event's first beat, at it
+       and one edge after it, counted once the delay is known
+     - the apply_timing and retire_edge tests
+   * - ``apply_at_last_beat_minus_1``, ``apply_at_last_beat``,
+       ``apply_at_last_beat_plus_1``
+     - the same at an event's last beat
+     - the apply_timing tests
+   * - ``snapshot_before_retire_edge``, ``snapshot_at_retire_edge``,
+       ``snapshot_after_retire_edge``
+     - a snapshot performed one edge before an event's retire edge, at it
+       (without the event's counts) and one edge after it (with them)
+     - retire_edge
+
+Model tests
+-----------
+
+``dv/model/test_model.py`` checks the transaction model against values worked
+by hand, the tables, the window and statistics rules, the counters and the
+records that the case writer gives timed applies. ``make test`` runs it as the
+test ``model.test_model``, which passes when the script exits with zero,
+prints at least one ``pass`` line and no ``FAIL`` line. Coverage runs leave it
+out.
 
 Running
 -------
@@ -410,7 +490,7 @@ netlist. The simulator commands of the project are listed in ``tools/``.
 Every line of ``dv/tb/tests.txt`` names a test, its case and its seed,
 followed by plusargs. A word ``lanes=N`` among them runs the test on a build
 of ``N`` lanes (``TB_LANES``), which is built once for all the tests that
-name it.
+name it, and ``coverage=no`` leaves the test out of coverage runs.
 
 Accuracy
 --------
@@ -432,8 +512,12 @@ Limits
 ------
 
 The cases other than ``lanes16`` are written for 64 lanes and run only on
-that build. No test reaches the wrap of a counter at 2^32 or of
-``SNAPSHOT_SEQ`` at 2^16. Which phases of an APB reset leave the write
+that build. Only timed writes meet a first or last beat at a chosen cycle,
+and the exact-cycle cover points rest on the perform delay found by the timed
+applies, which holds only while ``pclk`` runs at the period of ``clk``. No
+test reaches the wrap of a counter at 2^32, of ``SNAPSHOT_SEQ`` at 2^16 or of
+the sequence number at 2^16. The primary-vertex finder's seq_wrap test
+reaches the last at its top level. Which phases of an APB reset leave the write
 performed depends on the latency of the bridge, which the interface
 specification does not fix, so ``snapshot_reset`` sweeps the phases rather
 than aiming at the edge of the core.
