@@ -299,7 +299,7 @@ def main():
     parser.add_argument("--dense", type=int, default=3000, help="dense jets at each cone")
     parser.add_argument("--replay", help="folder for the replay cases, their logs and beats")
     parser.add_argument("--simulator", help="testbench command with {case}, {seed} and {beats}")
-    parser.add_argument("--replay-events", type=int, default=200, help="events a replay row")
+    parser.add_argument("--replay-events", type=int, default=1000, help="events a replay row")
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
     started = time.time()
