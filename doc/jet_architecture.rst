@@ -30,7 +30,7 @@ Cycles count from the event's first accepted beat.
      - 0 to 85
      - ingest
    * - words of the beat of cycle t inserted into the sorter
-     - edge ending t + 4
+     - edge ending t + 4, last 89
      - ingest, sorter
    * - swap: the store loads the list, the sorter restarts empty
      - edge ending 90
@@ -38,15 +38,31 @@ Cycles count from the event's first accepted beat.
    * - cone loop, jet k from cycle 91 + 4k, mask registered at the end of 94 + 4k
      - 91 to 154
      - cluster
+   * - ``seeds_left`` and the clustered count, joined to the event record
+     - 157
+     - cluster, top
+   * - sums of jet k presented
+     - 102 + 4k, last 162
+     - sums
+   * - jet k presented by the axis
+     - 111 + 4k, last 171
+     - axis
+   * - jet k in the ranked list
+     - 112 + 4k, complete from 172
+     - rank
    * - claim and slot write
      - 180
      - egress
    * - retire edge
      - edge ending 181
      - egress, control
-   * - first output beat presented
-     - 182
+   * - output beats presented, consumer ready
+     - 182 to 181 + ``JETS``/2 (189)
      - egress
+
+The last figures of a row are those of jet ``JETS`` - 1 in the product build.
+A build with fewer jets finishes the loop, the sums and the rank earlier and
+holds its results until the fixed claim.
 
 Ingest
 ------
@@ -298,17 +314,104 @@ are not.
 Axis
 ----
 
-Axis section.
+The axis (``lpw_jet_axis``) turns the sums of one jet into its jet word. It is
+a pipeline of nine registers that takes a new jet in any cycle, so it keeps up
+with the sums, which send one jet every four cycles. The jet (``jet_t``), its
+index and ``jet_valid`` are registered and presented nine cycles after
+``sums_valid``, so jet k leaves the axis in cycle 111 + 4k.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - register
+     - holds
+   * - 1
+     - The sums as they arrive.
+   * - 2
+     - The leading one e of S and the table index f, the seed's eta and phi
+       times S as two partial products each (the seed coordinate times the
+       lower 12 and the upper 11 bits of S), and U - D.
+   * - 3
+     - ``RECIP[f]``, the two seed terms, 40 (U - D) and 5 (U - D).
+   * - 4
+     - ``M_eta``, F minus the seed's phi times S, and 45 (U - D).
+   * - 5
+     - ``M_phi``, which adds 45 (U - D) shifted left by 5.
+   * - 6
+     - Four partial products of the moments times R: the lower 16 bits of
+       each moment times R (16 by 16, unsigned) and its upper 17 bits times R
+       (17 by 16, signed).
+   * - 7
+     - The two 49-bit products ``M_eta R`` and ``M_phi R``.
+   * - 8
+     - ``d_eta`` and ``d_phi``, as ((M R >> (e + 15)) + 1) >> 1, which equals
+       the rounding of the arithmetic specification.
+   * - 9
+     - The jet: eta, phi after one wrap step, pt saturated at 65535 with its
+       flag, the count and the full-width pt.
+
+The moments are formed modulo 2^33. The arithmetic specification bounds them
+by 33 bits, so only the low 33 bits of E, F and the seed terms enter, and the
+adders of registers 3 to 5 are 33 bits wide. The reciprocal table is a
+constant table of 512 entries of 16 bits, built at elaboration by a function
+of the table's formula, and read in register 3. The offsets are held in 11
+bits (the specification keeps them within the cone, below 363 units), and an
+assertion checks that the shift in register 8 drops no significant bit. A
+null jet (``found`` clear) leaves as an all-zero ``jet_t``.
 
 Rank
 ----
 
-Rank section.
+The rank (``lpw_jet_rank``) keeps the found jets of one event in a list of
+``JETS`` entries in flops (``ranked``), ordered by the full-width pt
+(``pt_full``), highest first. A jet from the axis is inserted in the cycle it
+arrives. Every entry compares its pt with the new jet's. The entries at or
+above it keep their place, the first entry below it takes the new jet, and
+the entries after that move down one place. A new jet therefore goes after
+every entry of equal pt, so jets of equal pt stay in the order they were
+found. A null jet is not inserted.
+
+Jet 0 of every event empties the list before its own insertion, so the list
+holds only the jets of one event and every entry past the found jets is all
+zero, which is the null jet word. Jet k is in the list from cycle 112 + 4k,
+and the list is complete from cycle 172 (jet 15). It is held until the next
+event's jet 0 arrives, at cycle 197 at the earliest, well after the claim has
+written it into the output buffer at 180. No more than ``JETS`` jets arrive
+between two restarts, so no entry falls off the end.
 
 Egress
 ------
 
-Egress section.
+The top carries each event's record (``jet_event_t``) to the egress. It takes
+the context, the kept count and the truncated count at the swap, because the
+ingest replaces its context at the next event's swap (176 at the earliest).
+The cluster's ``seeds_left`` and clustered count join the record in cycle 157,
+and a counter started there raises ``claim`` in cycle 180.
+
+The egress (``lpw_jet_egress``) holds two slots of ``JETS``/2 beats in flops
+(2 x ``JETS`` x 64 bits), each with its ``m_axis_tuser``. It claims a slot in
+cycle 180 through the shared two-slot claim (``lpw_slot_claim``). A slot whose
+last beat is accepted in cycle 180 is free for that claim, and with both slots
+claimed the event is dropped. At the edge that ends 180 the ranked list of a
+kept event is written into its slot in one cycle, rank 2b in bits 63:0 and
+rank 2b + 1 in bits 127:64 of beat b, together with the sequence number and
+the truncated, overlong and ``seeds_left`` flags, and the slot becomes
+readable.
+
+The read side takes the oldest readable slot one beat at a time whenever the
+output register is empty or its beat is taken. A slot claimed at 180 is read
+in 181, so its first beat is presented in 182 when the previous events have
+left and the consumer is ready. The read pointer moves to the other slot when
+the last beat is loaded into the output register, so a first beat follows the
+previous event's last beat without a gap. A slot is released when its last
+beat is accepted.
+
+The retire record (``jet_retire_t``) is formed at the claim for sent and
+dropped events alike and registered at the edge that ends 180. ``retire_valid``
+is high in cycle 181, and the control adds the record at the edge that ends
+181. The number of found jets is counted in the ranked list, and the
+unclustered count is the kept count minus the clustered count.
 
 Control
 -------
