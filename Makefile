@@ -182,6 +182,20 @@ jet-accuracy:
 	python3 dv/model/lpw_jet_accuracy.py --jobs $(JOBS) $(if $(JET_ACCURACY_SIM),--replay $(BUILD)/jet-accuracy \
 	  --simulator '$(JET_ACCURACY_SIM)')
 
+# the jet finder's synthesis at full size, with the worst slack of every unit
+.PHONY: jet-synth
+
+JET_LIST = rtl/lpw_jet.f
+
+jet-synth:
+	$(call SYNTHESIS_OF,lpw_jet_top,CANDIDATES=128 JETS=16,$(JET_LIST),$(BUILD)/jet-synth)
+	@cat $(BUILD)/jet-synth/summary.txt
+	@cat $(BUILD)/jet-synth/units.txt
+	@grep -qE '^worst_setup_slack_ps -?[0-9]' $(BUILD)/jet-synth/summary.txt || { echo "no timed path"; exit 1; }
+	@grep -qE '^worst_setup_slack_ps [0-9]' $(BUILD)/jet-synth/summary.txt || { echo "negative slack"; exit 1; }
+	@test $$(grep -cE '^u_[a-z_]+ +-?[0-9.]+ +[0-9]+$$' $(BUILD)/jet-synth/units.txt) -gt 0 || \
+	  { echo "no unit figures in $(BUILD)/jet-synth/units.txt"; exit 1; }
+
 # release checks on the layout build, outside CI
 .PHONY: equiv netlist-test netlist-reset
 
