@@ -121,3 +121,8 @@ CI_TOOLS = verilator verilator_coverage slang gatesyn poppy yosys eqy sby veribl
 ACCURACY_SIM = poppy sim -f rtl/lpw_sim.f -f dv/tb/tb.f --top tb_top --seed {seed} \
   --two-state=random:{seed} --two-state-module lpw_top \
   +case={case} +seed={seed} +ready=always +beats={beats}
+
+# one top-level replay of make jet-accuracy, filled in by dv/model/lpw_jet_accuracy.py
+JET_ACCURACY_SIM = poppy sim -f rtl/lpw_jet.f -f dv/jet/tb.f --top tb_jet_top --seed {seed} \
+  --two-state=random:{seed} --two-state-module lpw_jet_top \
+  +case={case} +seed={seed} +ready=always +beats={beats}
