@@ -172,15 +172,14 @@ pvf-cases:
 pvf-accuracy:
 	python3 dv/model/lpw_pvf_accuracy.py
 
-# the seeded-cone jet finder's replay cases, and its accuracy and efficiency on the model, and
-# on the RTL's output where JET_ACCURACY_SIM gives the testbench command
+# the seeded-cone jet finder's replay cases, and its accuracy and efficiency on the model and
+# on the RTL's output
 .PHONY: jet-cases jet-accuracy
 jet-cases:
 	python3 dv/model/lpw_jet_cases.py
 
 jet-accuracy:
-	python3 dv/model/lpw_jet_accuracy.py --jobs $(JOBS) $(if $(JET_ACCURACY_SIM),--replay $(BUILD)/jet-accuracy \
-	  --simulator '$(JET_ACCURACY_SIM)')
+	python3 dv/model/lpw_jet_accuracy.py --jobs $(JOBS) --replay $(BUILD)/jet-accuracy --simulator '$(JET_ACCURACY_SIM)'
 
 # the jet finder's synthesis at full size, with the worst slack of every unit
 .PHONY: jet-synth
