@@ -28,8 +28,9 @@ module lpw_event_framer #(
     StateDiscard
   } state_e;
 
-  state_e state;
-  logic   running;
+  state_e                 state;
+  logic                   running;
+  logic   [SEQ_WIDTH-1:0] seq_ahead;
 
   // accept and pacing
   assign s_axis_tready = running && ((state != StateIdle) || (slot_age >= AGE_WIDTH'(SLOT_CYCLES)));
@@ -39,20 +40,19 @@ module lpw_event_framer #(
   assign close_at_limit = (state == StateOpen) && (slot_age == AGE_WIDTH'(CLOSE_CYCLE)) &&
       !(accept && s_axis_tlast);
 
+  // slot, buffer and state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running <= 1'b0;
       state <= StateIdle;
       slot_age <= AgeMax;
       fill_buffer <= 1'b1;
-      event_seq <= '0;
     end else begin
       running <= 1'b1;
 
       if (first_beat) begin
         slot_age <= AGE_WIDTH'(1);
         fill_buffer <= !fill_buffer;
-        event_seq <= event_seq + 1'b1;
       end else if (slot_age != AgeMax) begin
         slot_age <= slot_age + 1'b1;
       end
@@ -80,6 +80,21 @@ module lpw_event_framer #(
     end
   end
 
+  // The increment is registered a cycle ahead so that the input handshake only selects it and
+  // never drives the carry chain. First beats are SLOT_CYCLES apart, so the one cycle in which
+  // seq_ahead lags is never used.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_seq <= '0;
+      seq_ahead <= SEQ_WIDTH'(1);
+    end else begin
+      seq_ahead <= event_seq + 1'b1;
+      if (first_beat) begin
+        event_seq <= seq_ahead;
+      end
+    end
+  end
+
 `ifndef SYNTHESIS
   initial begin
     assert (CLOSE_CYCLE < SLOT_CYCLES && 2 ** AGE_WIDTH > SLOT_CYCLES)
@@ -95,6 +110,7 @@ module lpw_event_framer #(
   assert property (@(posedge clk) disable iff (!rst_n)
       first_beat |=> !first_beat [* SLOT_CYCLES - 1]);
   assert property (@(posedge clk) disable iff (!rst_n) close_at_limit |=> state == StateDiscard);
+  assert property (@(posedge clk) disable iff (!rst_n) first_beat |-> seq_ahead == event_seq + 1'b1);
   assert property (@(posedge clk) disable iff (!rst_n)
       state == StateDiscard |-> !first_beat && slot_age > AGE_WIDTH'(CLOSE_CYCLE));
 `endif
