@@ -25,6 +25,9 @@ module lpw_pvf_hist
   localparam int unsigned RowBins = 16;
   localparam int unsigned Rows = BINS / RowBins;
   localparam int unsigned RowWidth = BinIndexWidth - $clog2(RowBins);
+  localparam int unsigned NextWidth = LowWidth + CarryWidth;
+  localparam int unsigned SplitWidth = LowWidth / 2;
+  localparam int unsigned UpperWidth = NextWidth - SplitWidth;
 
   logic [Banks-1:0][BINS-1:0][LowWidth-1:0] sum_low;
   logic [Banks-1:0][BINS-1:0][HighWidth-1:0] sum_high;
@@ -34,7 +37,7 @@ module lpw_pvf_hist
   logic [Rows-1:0][WordsPerBeat-1:0][PtWidth-1:0] update_weight;
   logic [Rows-1:0] update_bank;
   logic [BINS-1:0][WordsPerBeat-1:0][PtWidth-1:0] addend;
-  logic [BINS-1:0][LowWidth+CarryWidth-1:0] low_next;
+  logic [BINS-1:0][NextWidth-1:0] low_next;
   logic [Banks-1:0] bank_clear;
   logic initial_clear;
 
@@ -83,14 +86,34 @@ module lpw_pvf_hist
     end
   end
 
+  // The three-input add is a carry-save row and a carry-select add split at SplitWidth. Written
+  // as one sum it became a ripple chain through all of LowWidth behind the bank select, whose
+  // slack moved by 60 ps with unrelated changes.
+  function automatic logic [NextWidth-1:0] add_three(
+      input logic [LowWidth-1:0] a, input logic [LowWidth-1:0] b, input logic [LowWidth-1:0] c);
+    logic [  LowWidth-1:0] save_sum;
+    logic [    LowWidth:0] save_carry;
+    logic [  SplitWidth:0] lower;
+    logic [UpperWidth-1:0] upper;
+    logic [UpperWidth-1:0] upper_carry;
+    save_sum = a ^ b ^ c;
+    save_carry = {(a & b) | (a & c) | (b & c), 1'b0};
+    lower = (SplitWidth + 1)'(save_sum[SplitWidth-1:0]) +
+        (SplitWidth + 1)'(save_carry[SplitWidth-1:0]);
+    upper = UpperWidth'(save_sum[LowWidth-1:SplitWidth]) +
+        UpperWidth'(save_carry[LowWidth:SplitWidth]);
+    upper_carry = UpperWidth'(save_sum[LowWidth-1:SplitWidth]) +
+        UpperWidth'(save_carry[LowWidth:SplitWidth]) + 1'b1;
+    add_three = {lower[SplitWidth] ? upper_carry : upper, lower[SplitWidth-1:0]};
+  endfunction
+
   // one three-input add a bin, so that two fills of one bin add both weights
   always_comb begin
     for (int i = 0; i < BINS; i++) begin
       for (int w = 0; w < WordsPerBeat; w++) begin
         addend[i][w] = update_hit[i][w] ? update_weight[i/RowBins][w] : '0;
       end
-      low_next[i] = (LowWidth + CarryWidth)'(sum_low[update_bank[i/RowBins]][i]) +
-          (LowWidth + CarryWidth)'(addend[i][0]) + (LowWidth + CarryWidth)'(addend[i][1]);
+      low_next[i] = add_three(sum_low[update_bank[i/RowBins]][i], addend[i][0], addend[i][1]);
     end
   end
 
