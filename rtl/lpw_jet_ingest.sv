@@ -23,23 +23,73 @@ module lpw_jet_ingest
   localparam int unsigned Buffers = 2;
   localparam int unsigned AgeWidth = 7;
   localparam int unsigned SwapDelay = TimeSwap - TimeClose;
-  localparam int unsigned SplitWidth = 8;
-  localparam int unsigned EtaHighWidth = EtaWidth - SplitWidth;
-  localparam int unsigned PhiHighWidth = PhiWidth - SplitWidth;
-  localparam int unsigned LowProductWidth = PtWidth + SplitWidth;
-  localparam int unsigned EtaHighProductWidth = PtWidth + 1 + EtaHighWidth;
-  localparam int unsigned PhiHighProductWidth = PtWidth + 1 + PhiHighWidth;
+  localparam int unsigned ProductRows = EtaWidth + 1;
+  localparam int unsigned LowWidth = 14;
+  localparam int unsigned EtaHighWidth = PtEtaWidth - LowWidth;
+  localparam int unsigned PhiHighWidth = PtPhiWidth - LowWidth;
 
-  // one word with the partial products of pt*eta and pt*phi
+  typedef logic [1:0][PtEtaWidth-1:0] rows_t;
+
+  // one word with pt*eta and pt*phi as two rows each, whose sum is the product
   typedef struct packed {
     logic [PtWidth-1:0] pt;
     logic signed [EtaWidth-1:0] eta;
     logic signed [PhiWidth-1:0] phi;
-    logic [LowProductWidth-1:0] eta_low;
-    logic signed [EtaHighProductWidth-1:0] eta_high;
-    logic [LowProductWidth-1:0] phi_low;
-    logic signed [PhiHighProductWidth-1:0] phi_high;
+    logic [1:0][PtEtaWidth-1:0] eta_rows;
+    logic [1:0][PtPhiWidth-1:0] phi_rows;
   } partial_t;
+
+  // a word's pt and position
+  typedef struct packed {
+    logic [PtWidth-1:0] pt;
+    logic signed [EtaWidth-1:0] eta;
+    logic signed [PhiWidth-1:0] phi;
+  } position_t;
+
+  // both products with their lower bits added, the carry out on top, and their upper rows
+  typedef struct packed {
+    logic [LowWidth:0] eta_low;
+    logic [1:0][EtaHighWidth-1:0] eta_high;
+    logic [LowWidth:0] phi_low;
+    logic [1:0][PhiHighWidth-1:0] phi_high;
+  } split_t;
+
+  // three rows to two, bit by bit
+  function automatic rows_t compress(input logic [PtEtaWidth-1:0] a, input logic [PtEtaWidth-1:0] b,
+                                     input logic [PtEtaWidth-1:0] c);
+    compress[0] = a ^ b ^ c;
+    compress[1] = ((a & b) | (a & c) | (b & c)) << 1;
+  endfunction
+
+  // The product of pt and a signed coordinate leaves the cut stage as the two rows of a
+  // carry-save tree, five levels deep, because a multiply with its carry chain there left too
+  // little slack. The sign bit's row is negative, so it holds the complement of pt, and one
+  // more row adds the one that completes the negation.
+  function automatic rows_t product_rows(input logic [PtWidth-1:0] pt,
+                                         input logic signed [EtaWidth-1:0] coordinate);
+    logic [ProductRows-1:0][PtEtaWidth-1:0] row;
+    rows_t [3:0] first;
+    rows_t [2:0] second;
+    rows_t [1:0] third;
+    rows_t fourth;
+
+    for (int i = 0; i < EtaWidth - 1; i++) begin
+      row[i] = coordinate[i] ? PtEtaWidth'(pt) << i : '0;
+    end
+    row[EtaWidth-1] = coordinate[EtaWidth-1] ? PtEtaWidth'({1'b1, ~pt}) << (EtaWidth - 1) : '0;
+    row[EtaWidth]   = PtEtaWidth'(coordinate[EtaWidth-1]) << (EtaWidth - 1);
+
+    for (int k = 0; k < 4; k++) begin
+      first[k] = compress(row[3*k], row[3*k+1], row[3*k+2]);
+    end
+    second[0] = compress(first[0][0], first[0][1], first[1][0]);
+    second[1] = compress(first[1][1], first[2][0], first[2][1]);
+    second[2] = compress(first[3][0], first[3][1], row[EtaWidth]);
+    third[0] = compress(second[0][0], second[0][1], second[1][0]);
+    third[1] = compress(second[1][1], second[2][0], second[2][1]);
+    fourth = compress(third[0][0], third[0][1], third[1][0]);
+    product_rows = compress(fourth[0], fourth[1], third[1][1]);
+  endfunction
 
   logic accept;
   logic first_beat;
@@ -72,14 +122,16 @@ module lpw_jet_ingest
   partial_t [WordsPerBeat-1:0] cut_partial;
   discard_count_t cut_discard;
 
-  // full products
+  // lower bits of the products
   logic product_open;
   logic product_first;
   logic [WordsPerBeat-1:0] product_present;
   logic [WordsPerBeat-1:0] product_pass;
-  particle_t [WordsPerBeat-1:0] product_particle;
+  position_t [WordsPerBeat-1:0] product_particle;
+  split_t [WordsPerBeat-1:0] product_split;
 
-  // pair order
+  // full products and pair order
+  particle_t [WordsPerBeat-1:0] full_particle;
   logic order_cross;
   logic [WordsPerBeat-1:0] insert_valid;
   particle_t [WordsPerBeat-1:0] insert_particle;
@@ -148,23 +200,23 @@ module lpw_jet_ingest
 
   assign in_word = in_data;
 
-  // null words, the constituent cut and the partial products
+  // null words, the constituent cut and the product rows
   always_comb begin
     discard_next = '0;
 
     for (int w = 0; w < WordsPerBeat; w++) begin
+      rows_t phi_rows;
+
       present_next[w] = in_open && (in_word[w].pt != '0);
       pass_next[w] = present_next[w] && (in_word[w].pt >= meta_cfg[in_buffer].constituent_pt);
 
       partial_next[w].pt = in_word[w].pt;
       partial_next[w].eta = in_word[w].eta;
       partial_next[w].phi = in_word[w].phi;
-      partial_next[w].eta_low = in_word[w].pt * in_word[w].eta[SplitWidth-1:0];
-      partial_next[w].eta_high = $signed({1'b0, in_word[w].pt}) *
-          $signed(in_word[w].eta[EtaWidth-1:SplitWidth]);
-      partial_next[w].phi_low = in_word[w].pt * in_word[w].phi[SplitWidth-1:0];
-      partial_next[w].phi_high = $signed({1'b0, in_word[w].pt}) *
-          $signed(in_word[w].phi[PhiWidth-1:SplitWidth]);
+      partial_next[w].eta_rows = product_rows(in_word[w].pt, in_word[w].eta);
+      phi_rows = product_rows(in_word[w].pt, EtaWidth'(in_word[w].phi));
+      partial_next[w].phi_rows[0] = phi_rows[0][PtPhiWidth-1:0];
+      partial_next[w].phi_rows[1] = phi_rows[1][PtPhiWidth-1:0];
 
       if (in_discard && (in_word[w].pt != '0)) begin
         discard_next = discard_next + 1'b1;
@@ -192,7 +244,7 @@ module lpw_jet_ingest
     cut_partial <= partial_next;
   end
 
-  // full products
+  // lower bits of the products
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       product_open <= 1'b0;
@@ -214,10 +266,33 @@ module lpw_jet_ingest
       product_particle[w].pt <= cut_partial[w].pt;
       product_particle[w].eta <= cut_partial[w].eta;
       product_particle[w].phi <= cut_partial[w].phi;
-      product_particle[w].pt_eta <= (PtEtaWidth'(cut_partial[w].eta_high) << SplitWidth) +
-          PtEtaWidth'(cut_partial[w].eta_low);
-      product_particle[w].pt_phi <= (PtPhiWidth'(cut_partial[w].phi_high) << SplitWidth) +
-          PtPhiWidth'(cut_partial[w].phi_low);
+      product_split[w].eta_low <= (LowWidth + 1)'(cut_partial[w].eta_rows[0][LowWidth-1:0]) +
+          (LowWidth + 1)'(cut_partial[w].eta_rows[1][LowWidth-1:0]);
+      product_split[w].eta_high[0] <= cut_partial[w].eta_rows[0][PtEtaWidth-1:LowWidth];
+      product_split[w].eta_high[1] <= cut_partial[w].eta_rows[1][PtEtaWidth-1:LowWidth];
+      product_split[w].phi_low <= (LowWidth + 1)'(cut_partial[w].phi_rows[0][LowWidth-1:0]) +
+          (LowWidth + 1)'(cut_partial[w].phi_rows[1][LowWidth-1:0]);
+      product_split[w].phi_high[0] <= cut_partial[w].phi_rows[0][PtPhiWidth-1:LowWidth];
+      product_split[w].phi_high[1] <= cut_partial[w].phi_rows[1][PtPhiWidth-1:LowWidth];
+    end
+  end
+
+  // upper bits of the products, added beside the pt compare and ahead of the pair select
+  always_comb begin
+    for (int w = 0; w < WordsPerBeat; w++) begin
+      full_particle[w].pt = product_particle[w].pt;
+      full_particle[w].eta = product_particle[w].eta;
+      full_particle[w].phi = product_particle[w].phi;
+      full_particle[w].pt_eta = {
+        product_split[w].eta_high[0] + product_split[w].eta_high[1] +
+            EtaHighWidth'(product_split[w].eta_low[LowWidth]),
+        product_split[w].eta_low[LowWidth-1:0]
+      };
+      full_particle[w].pt_phi = {
+        product_split[w].phi_high[0] + product_split[w].phi_high[1] +
+            PhiHighWidth'(product_split[w].phi_low[LowWidth]),
+        product_split[w].phi_low[LowWidth-1:0]
+      };
     end
   end
 
@@ -236,8 +311,8 @@ module lpw_jet_ingest
   end
 
   always_ff @(posedge clk) begin
-    insert_particle[0] <= order_cross ? product_particle[1] : product_particle[0];
-    insert_particle[1] <= order_cross ? product_particle[0] : product_particle[1];
+    insert_particle[0] <= order_cross ? full_particle[1] : full_particle[0];
+    insert_particle[1] <= order_cross ? full_particle[0] : full_particle[1];
   end
 
   always_comb begin
@@ -329,6 +404,20 @@ module lpw_jet_ingest
   // one swap for every event, in its cycle 90
   assert property (@(posedge clk) disable iff (!rst_n) first_beat |-> ##TimeSwap swap);
   assert property (@(posedge clk) disable iff (!rst_n) swap |=> !swap [* SlotCycles - 1]);
+
+  // the split products add up to pt times eta and phi
+  logic [WordsPerBeat-1:0] product_fault;
+
+  always_comb begin
+    for (int w = 0; w < WordsPerBeat; w++) begin
+      logic signed [PtWidth:0] signed_pt;
+      signed_pt = $signed({1'b0, full_particle[w].pt});
+      product_fault[w] = full_particle[w].pt_eta != PtEtaWidth'(signed_pt * full_particle[w].eta);
+      product_fault[w] |= full_particle[w].pt_phi != PtPhiWidth'(signed_pt * full_particle[w].phi);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) product_open |-> product_fault == '0);
 
   // the context is taken after the closed event's last count and before the next one's first
   assert property (@(posedge clk) disable iff (!rst_n) swap_load && product_open |-> product_first);
