@@ -292,5 +292,55 @@ pvf-netlist-test: $(PVF_PNR_NETLIST)
 pvf-netlist-reset: $(PVF_PNR_NETLIST)
 	@$(call NETLIST_SIM_OF,lpw_pvf_top,$(PVF_PACKAGES),$(PVF_PNR_NETLIST),tb_gls_reset,$(BUILD)/pvf-netlist-reset,$(PVF_NETLIST_RESET))
 
+# the jet finder's release checks on the layout build of JET_PNR_CANDIDATES candidates and
+# JET_PNR_JETS jets, the size of its reduced replay case
+.PHONY: jet-pnr jet-equiv jet-netlist-test jet-netlist-reset
+
+JET_PNR_CANDIDATES ?= 32
+JET_PNR_JETS ?= 4
+JET_PNR_PARAMETERS = CANDIDATES=$(JET_PNR_CANDIDATES) JETS=$(JET_PNR_JETS)
+JET_PNR_WORK = $(abspath $(BUILD)/jet-pnr)
+JET_PNR_SYNTH = $(BUILD)/jet-pnr/synth
+JET_PNR_NETLIST = $(JET_PNR_SYNTH)/lpw_jet_top.v
+JET_PNR_RESULTS = $(call PNR_RESULTS_OF,$(JET_PNR_WORK),lpw_jet_top)
+JET_PNR_FLOW = $(call PNR_FLOW_OF,$(JET_PNR_WORK),lpw_jet_top,syn/jet_config.mk)
+JET_PNR_DONE = $(JET_PNR_WORK)/layout.done
+JET_PNR_SOURCES = $(JET_LIST) $(JET_PACKAGES) $(JET_MODULES) syn/constraints.sdc tools/synth.tcl
+JET_NETLIST_CASE ?= dv/tests/cases/jet_reduced
+
+$(JET_PNR_NETLIST): $(JET_PNR_SOURCES)
+	$(call SYNTHESIS_OF,lpw_jet_top,$(JET_PNR_PARAMETERS),$(JET_LIST),$(JET_PNR_SYNTH),$(JET_PNR_SYNTH)/stages)
+
+$(JET_PNR_DONE): $(JET_PNR_NETLIST) syn/jet_config.mk
+	rm -rf $@ $(JET_PNR_WORK)/results $(JET_PNR_WORK)/logs $(JET_PNR_WORK)/reports $(JET_PNR_WORK)/objects
+	@mkdir -p $(JET_PNR_RESULTS)
+	cp $(JET_PNR_NETLIST) $(JET_PNR_RESULTS)/1_2_yosys.v
+	cp syn/constraints.sdc $(JET_PNR_RESULTS)/1_2_yosys.sdc
+	$(JET_PNR_FLOW) finish
+	@touch $@
+
+jet-pnr: $(JET_PNR_DONE)
+	$(JET_PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_report.tcl) RUN_LOG_NAME_STEM=jet_report \
+	  > $(BUILD)/jet-pnr/report.log 2>&1
+	@grep -E '^(route|drc|setup|hold|unrouted)' $(BUILD)/jet-pnr/report.log | tee $(BUILD)/jet-pnr/summary.txt
+	@grep -q '^drc_violations 0$$' $(BUILD)/jet-pnr/summary.txt && \
+	  grep -q '^unrouted_nets 0$$' $(BUILD)/jet-pnr/summary.txt && \
+	  test $$(grep -cE '^(setup|hold)_slack_ps_[A-Z]+ [0-9.]+$$' $(BUILD)/jet-pnr/summary.txt) -eq 4
+
+JET_ROUTED_NETLIST = $(JET_PNR_RESULTS)/6_final.v
+JET_NETLIST_TEST = -f dv/jet/tb.f +define+TB_NETLIST \
+  +define+TB_CANDIDATES=$(JET_PNR_CANDIDATES) +define+TB_JETS=$(JET_PNR_JETS) \
+  +case=$(JET_NETLIST_CASE) +seed=$(NETLIST_SEED) +ready=random:80
+JET_NETLIST_RESET = +define+TB_GLS_JET dv/gls/tb_gls_reset.sv
+
+jet-equiv: $(JET_PNR_DONE)
+	@$(call EQUIV_OF,lpw_jet_top,$(JET_PNR_PARAMETERS),$(JET_LIST),$(JET_ROUTED_NETLIST),$(JET_PNR_SYNTH)/stages,$(BUILD)/jet-equiv)
+
+jet-netlist-test: $(JET_PNR_NETLIST)
+	@$(call NETLIST_SIM_OF,lpw_jet_top,$(JET_PACKAGES),$(JET_PNR_NETLIST),tb_jet_top,$(BUILD)/jet-netlist-test,$(JET_NETLIST_TEST))
+
+jet-netlist-reset: $(JET_PNR_NETLIST)
+	@$(call NETLIST_SIM_OF,lpw_jet_top,$(JET_PACKAGES),$(JET_PNR_NETLIST),tb_gls_reset,$(BUILD)/jet-netlist-reset,$(JET_NETLIST_RESET))
+
 clean:
 	rm -rf $(BUILD)

@@ -1,9 +1,13 @@
 `timescale 1ns / 1ps
 
-// the primary-vertex finder has the same ports, with widths from its own package
+// the primary-vertex finder and the jet finder have the same ports, with widths from their
+// own packages
 `ifdef TB_GLS_PVF
 `define TB_GLS_DUT lpw_pvf_top
 `define TB_GLS_PKG lpw_pvf_pkg
+`elsif TB_GLS_JET
+`define TB_GLS_DUT lpw_jet_top
+`define TB_GLS_PKG lpw_jet_pkg
 `else
 `define TB_GLS_DUT lpw_top
 `define TB_GLS_PKG lpw_pkg
