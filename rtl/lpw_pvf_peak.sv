@@ -294,6 +294,10 @@ module lpw_pvf_peak
   assert property (@(posedge clk) disable iff (!rst_n)
       start |-> window >= WindowWidth'(1) && window <= WindowWidth'(MaxWindow));
 
+  // stage flags mark only stages that hold a read
+  assert property (@(posedge clk) disable iff (!rst_n) (first & ~valid[5:1]) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (last & ~valid) == '0);
+
   // the bank is cleared once, after its last read
   assert property (@(posedge clk) disable iff (!rst_n) clear |-> !reading && clear_bank == bank);
 
