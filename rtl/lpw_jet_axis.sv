@@ -17,18 +17,15 @@ module lpw_jet_axis
   localparam int unsigned LeadWidth = $clog2(SumPtWidth);
   localparam int unsigned ShiftWidth = $clog2(SumPtWidth + RecipWidth);
   localparam int unsigned RoundShift = RecipWidth - 1;
-  localparam int unsigned SumLowWidth = 12;
-  localparam int unsigned SumHighWidth = SumPtWidth - SumLowWidth;
-  localparam int unsigned EtaLowWidth = EtaWidth + SumLowWidth + 1;
-  localparam int unsigned EtaHighWidth = EtaWidth + SumHighWidth + 1;
-  localparam int unsigned PhiLowWidth = PhiWidth + SumLowWidth + 1;
-  localparam int unsigned PhiHighWidth = PhiWidth + SumHighWidth + 1;
-  localparam int unsigned WrapWidth = SumPtWidth + 1;
-  localparam int unsigned MomentLowWidth = 16;
-  localparam int unsigned MomentHighWidth = MomentWidth - MomentLowWidth;
-  localparam int unsigned PartLowWidth = MomentLowWidth + RecipWidth;
-  localparam int unsigned PartHighWidth = MomentHighWidth + RecipWidth;
+  localparam int unsigned TreeRows = 13;
   localparam int unsigned ProductWidth = MomentWidth + RecipWidth;
+  localparam int unsigned MomentLowWidth = 17;
+  localparam int unsigned MomentHighWidth = MomentWidth - MomentLowWidth;
+  localparam int unsigned SegmentWidth = 16;
+  localparam int unsigned TopWidth = ProductWidth - 2 * SegmentWidth;
+  // ones that complete the complemented rows of the moments
+  localparam logic [MomentWidth-1:0] EtaCorrection = MomentWidth'(2);
+  localparam logic [MomentWidth-1:0] PhiCorrection = MomentWidth'(PhiTurn + 2);
   // every mean offset lies inside the cone, below 363 units
   localparam int unsigned DeltaWidth = 11;
   localparam int unsigned RoundWidth = DeltaWidth + 1;
@@ -42,6 +39,116 @@ module lpw_jet_axis
   endfunction
 
   localparam logic [RecipEntries-1:0][RecipWidth-1:0] RecipTable = recip_table();
+
+  typedef logic [1:0][ProductWidth-1:0] rows_t;
+  typedef logic [TreeRows-1:0][ProductWidth-1:0] tree_t;
+
+  // three rows to two, bit by bit
+  function automatic rows_t compress(input logic [ProductWidth-1:0] a,
+                                     input logic [ProductWidth-1:0] b,
+                                     input logic [ProductWidth-1:0] c);
+    compress[0] = a ^ b ^ c;
+    compress[1] = ((a & b) | (a & c) | (b & c)) << 1;
+  endfunction
+
+  function automatic rows_t compress_four(input logic [3:0][ProductWidth-1:0] row);
+    rows_t upper;
+    upper = compress(row[0], row[1], row[2]);
+    compress_four = compress(upper[0], upper[1], row[3]);
+  endfunction
+
+  // thirteen rows to two in five levels, unused rows zero
+  function automatic rows_t reduce(input tree_t row);
+    rows_t [3:0] first;
+    rows_t [2:0] second;
+    rows_t [1:0] third;
+    rows_t fourth;
+    for (int k = 0; k < 4; k++) begin
+      first[k] = compress(row[3*k], row[3*k+1], row[3*k+2]);
+    end
+    second[0] = compress(first[0][0], first[0][1], first[1][0]);
+    second[1] = compress(first[1][1], first[2][0], first[2][1]);
+    second[2] = compress(first[3][0], first[3][1], row[TreeRows-1]);
+    third[0] = compress(second[0][0], second[0][1], second[1][0]);
+    third[1] = compress(second[1][1], second[2][0], second[2][1]);
+    fourth = compress(third[0][0], third[0][1], third[1][0]);
+    reduce = compress(fourth[0], fourth[1], third[1][1]);
+  endfunction
+
+  // Every product and sum of the moments stays as two carry-save rows until a stage adds them
+  // with a carry chain of 17 bits or less. Multiplies and whole adds there became chains that
+  // were the slowest paths of the block and moved by over 100 ps with changes elsewhere.
+  // The sign bit's row of the seed product is negative, so it holds the complement of S, and
+  // one more row adds the one that completes the negation.
+  function automatic rows_t seed_rows(input logic [SumPtWidth-1:0] sum,
+                                      input logic signed [EtaWidth-1:0] coordinate);
+    tree_t row;
+    for (int i = 0; i < EtaWidth - 1; i++) begin
+      row[i] = coordinate[i] ? ProductWidth'(sum) << i : '0;
+    end
+    row[EtaWidth-1] = coordinate[EtaWidth-1] ?
+        ProductWidth'($signed({1'b1, ~sum})) << (EtaWidth - 1) : '0;
+    row[EtaWidth] = ProductWidth'(coordinate[EtaWidth-1]) << (EtaWidth - 1);
+    seed_rows = reduce(row);
+  endfunction
+
+  function automatic rows_t recip_rows(input logic signed [MomentWidth-1:0] moment,
+                                       input logic [RecipWidth-1:0] recip);
+    logic [RecipWidth-1:0][ProductWidth-1:0] row;
+    logic [7:0][ProductWidth-1:0] half;
+    logic [3:0][ProductWidth-1:0] quarter;
+
+    for (int i = 0; i < RecipWidth; i++) begin
+      row[i] = recip[i] ? ProductWidth'(moment) << i : '0;
+    end
+
+    for (int k = 0; k < 4; k++) begin
+      half[2*k+1-:2] = compress_four(row[4*k+3-:4]);
+    end
+    for (int k = 0; k < 2; k++) begin
+      quarter[2*k+1-:2] = compress_four(half[4*k+3-:4]);
+    end
+    recip_rows = compress_four(quarter);
+  endfunction
+
+  // The sum of the product rows is split in three segments whose sums, with and without a
+  // carry in, are registered. The carry selects them one stage later, because within one stage
+  // synthesis joined the pairs into one chain again.
+  typedef struct packed {
+    logic [SegmentWidth:0] low;
+    logic [SegmentWidth:0] middle;
+    logic [SegmentWidth:0] middle_carry;
+    logic [TopWidth-1:0] top;
+    logic [TopWidth-1:0] top_carry;
+  } segments_t;
+
+  function automatic segments_t add_segments(input rows_t rows);
+    logic [SegmentWidth-1:0] middle_a;
+    logic [SegmentWidth-1:0] middle_b;
+    logic [TopWidth-1:0] top_a;
+    logic [TopWidth-1:0] top_b;
+    middle_a = rows[0][2*SegmentWidth-1:SegmentWidth];
+    middle_b = rows[1][2*SegmentWidth-1:SegmentWidth];
+    top_a = rows[0][ProductWidth-1:2*SegmentWidth];
+    top_b = rows[1][ProductWidth-1:2*SegmentWidth];
+    add_segments.low = (SegmentWidth + 1)'(rows[0][SegmentWidth-1:0]) +
+        (SegmentWidth + 1)'(rows[1][SegmentWidth-1:0]);
+    add_segments.middle = (SegmentWidth + 1)'(middle_a) + (SegmentWidth + 1)'(middle_b);
+    add_segments.middle_carry = (SegmentWidth + 1)'(middle_a) + (SegmentWidth + 1)'(middle_b) +
+        (SegmentWidth + 1)'(1);
+    add_segments.top = top_a + top_b;
+    add_segments.top_carry = top_a + top_b + TopWidth'(1);
+  endfunction
+
+  function automatic logic [ProductWidth-1:0] join_segments(input segments_t sum);
+    logic [SegmentWidth:0] middle;
+    middle = sum.low[SegmentWidth] ? sum.middle_carry : sum.middle;
+    join_segments = {
+      middle[SegmentWidth] ? sum.top_carry : sum.top,
+      middle[SegmentWidth-1:0],
+      sum.low[SegmentWidth-1:0]
+    };
+  endfunction
 
   function automatic logic [LeadWidth-1:0] lead_one(input logic [SumPtWidth-1:0] value);
     lead_one = '0;
@@ -106,74 +213,108 @@ module lpw_jet_axis
     end
   end
 
-  // leading one of S, seed coordinate times S in two pieces each, wrap balance
+  // leading one of S, seed coordinate times S as two rows each
   logic [ShiftWidth-1:0] round_shift_2;
   logic [RecipIndexWidth-1:0] recip_index;
-  logic signed [EtaLowWidth-1:0] seed_eta_low;
-  logic signed [EtaHighWidth-1:0] seed_eta_high;
-  logic signed [PhiLowWidth-1:0] seed_phi_low;
-  logic signed [PhiHighWidth-1:0] seed_phi_high;
-  logic signed [WrapWidth-1:0] wrap;
+  logic [1:0][MomentWidth-1:0] seed_eta_rows;
+  logic [1:0][MomentWidth-1:0] seed_phi_rows;
   logic [MomentWidth-1:0] eta_sum_2;
   logic [MomentWidth-1:0] phi_sum_2;
+  logic [SumPtWidth-1:0] up_sum_2;
+  logic [SumPtWidth-1:0] down_sum_2;
 
   always_ff @(posedge clk) begin
     if (step[1]) begin
       logic [LeadWidth-1:0] lead;
+      rows_t eta_rows;
+      rows_t phi_rows;
       lead = lead_one(info[1].pt);
       round_shift_2 <= ShiftWidth'(lead) + ShiftWidth'(RoundShift);
       recip_index <= RecipIndexWidth'((info[1].pt << (LeadWidth'(SumPtWidth - 1) - lead)) >>
                                       (SumPtWidth - 1 - RecipIndexWidth));
-      seed_eta_low <= info[1].seed_eta * $signed({1'b0, info[1].pt[SumLowWidth-1:0]});
-      seed_eta_high <= info[1].seed_eta * $signed({1'b0, info[1].pt[SumPtWidth-1:SumLowWidth]});
-      seed_phi_low <= info[1].seed_phi * $signed({1'b0, info[1].pt[SumLowWidth-1:0]});
-      seed_phi_high <= info[1].seed_phi * $signed({1'b0, info[1].pt[SumPtWidth-1:SumLowWidth]});
-      wrap <= $signed({1'b0, up_sum}) - $signed({1'b0, down_sum});
+      eta_rows = seed_rows(info[1].pt, info[1].seed_eta);
+      phi_rows = seed_rows(info[1].pt, EtaWidth'(info[1].seed_phi));
+      seed_eta_rows[0] <= eta_rows[0][MomentWidth-1:0];
+      seed_eta_rows[1] <= eta_rows[1][MomentWidth-1:0];
+      seed_phi_rows[0] <= phi_rows[0][MomentWidth-1:0];
+      seed_phi_rows[1] <= phi_rows[1][MomentWidth-1:0];
       eta_sum_2 <= MomentWidth'(eta_sum);
       phi_sum_2 <= MomentWidth'(phi_sum);
+      up_sum_2 <= up_sum;
+      down_sum_2 <= down_sum;
     end
   end
 
-  // reciprocal, seed terms joined, 1440 (U - D) as 32 (40 + 5) (U - D)
-  logic [ ShiftWidth-1:0] round_shift_3;
-  logic [ RecipWidth-1:0] recip;
-  logic [MomentWidth-1:0] seed_eta_term;
-  logic [MomentWidth-1:0] seed_phi_term;
-  logic [MomentWidth-1:0] wrap_40;
-  logic [MomentWidth-1:0] wrap_5;
-  logic [MomentWidth-1:0] eta_sum_3;
-  logic [MomentWidth-1:0] phi_sum_3;
+  // Moments are formed modulo 2^33. They fit 33 bits whenever every particle lies inside the
+  // cone, so the upper bits of E and F and of the seed terms are not needed.
+  logic [ShiftWidth-1:0] round_shift_3;
+  logic [RecipWidth-1:0] recip;
+  logic [1:0][MomentWidth-1:0] eta_moment_rows;
+  logic [1:0][MomentWidth-1:0] phi_moment_rows;
 
   always_ff @(posedge clk) begin
     if (step[2]) begin
-      logic [MomentWidth-1:0] wrap_wide;
-      wrap_wide = MomentWidth'(wrap);
+      tree_t eta_tree;
+      tree_t phi_tree;
+      rows_t eta_rows;
+      rows_t phi_rows;
+      logic [MomentWidth-1:0] up;
+      logic [MomentWidth-1:0] down_complement;
+
+      eta_tree = '0;
+      eta_tree[0] = ProductWidth'(eta_sum_2);
+      eta_tree[1] = ProductWidth'(MomentWidth'(~seed_eta_rows[0]));
+      eta_tree[2] = ProductWidth'(MomentWidth'(~seed_eta_rows[1]));
+      eta_tree[3] = ProductWidth'(EtaCorrection);
+
+      // 1440 (U - D) as U and the complement of D, each shifted by 10, 8, 7 and 5
+      up = MomentWidth'(up_sum_2);
+      down_complement = ~MomentWidth'(down_sum_2);
+      phi_tree = '0;
+      phi_tree[0] = ProductWidth'(phi_sum_2);
+      phi_tree[1] = ProductWidth'(MomentWidth'(~seed_phi_rows[0]));
+      phi_tree[2] = ProductWidth'(MomentWidth'(~seed_phi_rows[1]));
+      phi_tree[3] = ProductWidth'(MomentWidth'(up << 10));
+      phi_tree[4] = ProductWidth'(MomentWidth'(up << 8));
+      phi_tree[5] = ProductWidth'(MomentWidth'(up << 7));
+      phi_tree[6] = ProductWidth'(MomentWidth'(up << 5));
+      phi_tree[7] = ProductWidth'(MomentWidth'(down_complement << 10));
+      phi_tree[8] = ProductWidth'(MomentWidth'(down_complement << 8));
+      phi_tree[9] = ProductWidth'(MomentWidth'(down_complement << 7));
+      phi_tree[10] = ProductWidth'(MomentWidth'(down_complement << 5));
+      phi_tree[11] = ProductWidth'(PhiCorrection);
+
+      eta_rows = reduce(eta_tree);
+      phi_rows = reduce(phi_tree);
       round_shift_3 <= round_shift_2;
       recip <= RecipTable[recip_index];
-      seed_eta_term <= (MomentWidth'(seed_eta_high) << SumLowWidth) + MomentWidth'(seed_eta_low);
-      seed_phi_term <= (MomentWidth'(seed_phi_high) << SumLowWidth) + MomentWidth'(seed_phi_low);
-      wrap_40 <= (wrap_wide << 5) + (wrap_wide << 3);
-      wrap_5 <= (wrap_wide << 2) + wrap_wide;
-      eta_sum_3 <= eta_sum_2;
-      phi_sum_3 <= phi_sum_2;
+      eta_moment_rows[0] <= eta_rows[0][MomentWidth-1:0];
+      eta_moment_rows[1] <= eta_rows[1][MomentWidth-1:0];
+      phi_moment_rows[0] <= phi_rows[0][MomentWidth-1:0];
+      phi_moment_rows[1] <= phi_rows[1][MomentWidth-1:0];
     end
   end
 
-  // Moments are formed modulo 2^33. They fit 33 bits whenever every particle lies inside
-  // the cone, so the upper bits of E and F and of the seed terms are not needed.
-  logic [ ShiftWidth-1:0] round_shift_4;
-  logic [ RecipWidth-1:0] recip_4;
-  logic [MomentWidth-1:0] moment_eta_4;
-  logic [MomentWidth-1:0] phi_base;
-  logic [MomentWidth-1:0] wrap_45;
+  // moments added in two steps, the lower bits first
+  logic [ShiftWidth-1:0] round_shift_4;
+  logic [RecipWidth-1:0] recip_4;
+  logic [MomentLowWidth:0] eta_low;
+  logic [1:0][MomentHighWidth-1:0] eta_high;
+  logic [MomentLowWidth:0] phi_low;
+  logic [1:0][MomentHighWidth-1:0] phi_high;
 
   always_ff @(posedge clk) begin
     if (step[3]) begin
       round_shift_4 <= round_shift_3;
       recip_4 <= recip;
-      moment_eta_4 <= eta_sum_3 - seed_eta_term;
-      phi_base <= phi_sum_3 - seed_phi_term;
-      wrap_45 <= wrap_40 + wrap_5;
+      eta_low <= (MomentLowWidth + 1)'(eta_moment_rows[0][MomentLowWidth-1:0]) +
+          (MomentLowWidth + 1)'(eta_moment_rows[1][MomentLowWidth-1:0]);
+      eta_high[0] <= eta_moment_rows[0][MomentWidth-1:MomentLowWidth];
+      eta_high[1] <= eta_moment_rows[1][MomentWidth-1:MomentLowWidth];
+      phi_low <= (MomentLowWidth + 1)'(phi_moment_rows[0][MomentLowWidth-1:0]) +
+          (MomentLowWidth + 1)'(phi_moment_rows[1][MomentLowWidth-1:0]);
+      phi_high[0] <= phi_moment_rows[0][MomentWidth-1:MomentLowWidth];
+      phi_high[1] <= phi_moment_rows[1][MomentWidth-1:MomentLowWidth];
     end
   end
 
@@ -186,51 +327,46 @@ module lpw_jet_axis
     if (step[4]) begin
       round_shift_5 <= round_shift_4;
       recip_5 <= recip_4;
-      moment_eta <= moment_eta_4;
-      moment_phi <= phi_base + (wrap_45 << 5);
+      moment_eta <= {
+        eta_high[0] + eta_high[1] + MomentHighWidth'(eta_low[MomentLowWidth]),
+        eta_low[MomentLowWidth-1:0]
+      };
+      moment_phi <= {
+        phi_high[0] + phi_high[1] + MomentHighWidth'(phi_low[MomentLowWidth]),
+        phi_low[MomentLowWidth-1:0]
+      };
     end
   end
 
-  // M R from two products a moment, the upper piece signed
+  // M R as two rows, then added in segments
   logic [ShiftWidth-1:0] round_shift_6;
-  logic [PartLowWidth-1:0] eta_part_low;
-  logic signed [PartHighWidth-1:0] eta_part_high;
-  logic [PartLowWidth-1:0] phi_part_low;
-  logic signed [PartHighWidth-1:0] phi_part_high;
+  rows_t eta_product_rows;
+  rows_t phi_product_rows;
 
   always_ff @(posedge clk) begin
     if (step[5]) begin
       round_shift_6 <= round_shift_5;
-      eta_part_low <= moment_eta[MomentLowWidth-1:0] * recip_5;
-      eta_part_high <= PartHighWidth'($signed(
-          moment_eta[MomentWidth-1:MomentLowWidth]
-      ) * $signed(
-          {1'b0, recip_5}
-      ));
-      phi_part_low <= moment_phi[MomentLowWidth-1:0] * recip_5;
-      phi_part_high <= PartHighWidth'($signed(
-          moment_phi[MomentWidth-1:MomentLowWidth]
-      ) * $signed(
-          {1'b0, recip_5}
-      ));
+      eta_product_rows <= recip_rows(moment_eta, recip_5);
+      phi_product_rows <= recip_rows(moment_phi, recip_5);
     end
   end
 
   logic [ShiftWidth-1:0] round_shift_7;
+  segments_t eta_segments;
+  segments_t phi_segments;
   logic signed [ProductWidth-1:0] eta_product;
   logic signed [ProductWidth-1:0] phi_product;
 
   always_ff @(posedge clk) begin
     if (step[6]) begin
       round_shift_7 <= round_shift_6;
-      eta_product <= (ProductWidth'(eta_part_high) <<< MomentLowWidth) + $signed(
-          ProductWidth'(eta_part_low)
-      );
-      phi_product <= (ProductWidth'(phi_part_high) <<< MomentLowWidth) + $signed(
-          ProductWidth'(phi_part_low)
-      );
+      eta_segments  <= add_segments(eta_product_rows);
+      phi_segments  <= add_segments(phi_product_rows);
     end
   end
+
+  assign eta_product = join_segments(eta_segments);
+  assign phi_product = join_segments(phi_segments);
 
   // d = (M R + 2^(e+15)) >> (e+16), taken as ((M R >> (e+15)) + 1) >> 1
   logic signed [DeltaWidth-1:0] delta_eta;
