@@ -18,19 +18,46 @@ module lpw_jet_rank
   logic [JETS-1:0] keep;
   jet_t [JETS-1:0] ranked_next;
 
+  // The compares are registered and the list moves a cycle after the jet arrives, because the
+  // compare and the select of every entry did not fit one cycle with margin. Jets arrive four
+  // cycles apart, so the list holds still between the two.
+  logic placing;
+  logic place_restart;
+  logic [JETS-1:0] place_keep;
+  jet_t place_jet;
+
   assign restart = jet_index == '0;
 
   always_comb begin
     for (int i = 0; i < JETS; i++) begin
       keep[i] = !restart && ranked[i].found && ranked[i].pt_full >= jet.pt_full;
     end
+  end
 
+  // a null jet is never inserted, but jet 0 empties the list even when it is null
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      placing <= 1'b0;
+    end else begin
+      placing <= jet_valid && (jet.found || restart);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (jet_valid) begin
+      place_restart <= restart;
+      place_keep <= keep;
+      place_jet <= jet;
+    end
+  end
+
+  always_comb begin
     for (int i = 0; i < JETS; i++) begin
-      if (keep[i]) begin
+      if (place_keep[i]) begin
         ranked_next[i] = ranked[i];
-      end else if (i == 0 || keep[i-1]) begin
-        ranked_next[i] = jet;
-      end else if (restart) begin
+      end else if (i == 0 || place_keep[i-1]) begin
+        ranked_next[i] = place_jet;
+      end else if (place_restart) begin
         ranked_next[i] = '0;
       end else begin
         ranked_next[i] = ranked[i-1];
@@ -38,11 +65,10 @@ module lpw_jet_rank
     end
   end
 
-  // a null jet is never inserted, but jet 0 empties the list even when it is null
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ranked <= '0;
-    end else if (jet_valid && (jet.found || restart)) begin
+    end else if (placing) begin
       ranked <= ranked_next;
     end
   end
@@ -67,6 +93,7 @@ module lpw_jet_rank
   assert property (@(posedge clk) disable iff (!rst_n)
       jet_valid |-> jet_index == index_next || jet_index == '0);
   assert property (@(posedge clk) disable iff (!rst_n) jet_valid |-> int'(jet_index) < JETS);
+  assert property (@(posedge clk) disable iff (!rst_n) jet_valid |=> !jet_valid);
   assert property (@(posedge clk) disable iff (!rst_n)
       jet_valid && jet.found && !restart |-> !ranked[JETS-1].found);
   assert property (@(posedge clk) disable iff (!rst_n) jet_valid && !jet.found |-> jet == '0);
