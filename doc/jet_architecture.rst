@@ -32,7 +32,9 @@ Cycles count from the event's first accepted beat.
    * - words of the beat of cycle t inserted into the sorter
      - edge ending t + 4, last 89
      - ingest, sorter
-   * - swap: the store loads the list, the sorter restarts empty
+   * - swap: the store loads the list, and the sorter restarts holding only
+       the pair inserted at the same edge (the next event's first beat, when
+       it was accepted in cycle 86)
      - edge ending 90
      - sorter, cluster
    * - cone loop, jet k from cycle 91 + 4k, mask registered at the end of 94 + 4k
@@ -48,7 +50,7 @@ Cycles count from the event's first accepted beat.
      - 111 + 4k, last 171
      - axis
    * - jet k in the ranked list
-     - 112 + 4k, complete from 172
+     - 113 + 4k, complete from 173
      - rank
    * - claim and slot write
      - 180
@@ -89,19 +91,23 @@ passes four registers.
    * - cut
      - t + 1
      - For each word: present (nonzero pt in an open event), passed (pt at
-       or above ``constituent_pt`` of the event), and the partial products
-       pt x eta[7:0], pt x eta[11:8], pt x phi[7:0] and pt x phi[10:8].
+       or above ``constituent_pt`` of the event), and pt x eta and pt x phi
+       each as the two rows of a carry-save tree.
    * - product
      - t + 2
-     - For each word an ``entry_t``, valid when the word passed, with
-       ``pt_eta`` and ``pt_phi`` summed from their partial products.
+     - For each word the lower 14 bits of both products added, with their
+       carry out, and the upper bits of both rows.
    * - order
      - t + 3
-     - The pair as ``insert[1:0]``, and the event counts.
+     - The pair as ``insert[1:0]``, with the upper bits of the products added
+       beside the pt compare, and the event counts.
 
-The low partial product is an unsigned 16 by 8 multiply and the high one a
-signed 16 by 4 (eta) or 16 by 3 (phi) multiply, so no stage holds more than a
-16 by 8 multiply. The product stage adds the high part shifted left by 8.
+The cut stage reduces the partial products of each 16 by 12 (eta) or 16 by 11
+(phi) multiply to two rows, five levels of 3:2 compressors deep, and no carry
+chain. The sign row holds the complement of pt and one more row completes the
+negation. The carry-propagate add is split over the two later stages, 14 bits
+in the product stage and the rest in the order stage. An assertion checks
+the finished products against pt x eta and pt x phi.
 
 The order stage swaps the pair only when word 1 passed and either word 0 did
 not or word 1 has the higher pt. A tie therefore keeps the arrival order, and
@@ -330,30 +336,32 @@ index and ``jet_valid`` are registered and presented nine cycles after
      - The sums as they arrive.
    * - 2
      - The leading one e of S and the table index f, the seed's eta and phi
-       times S as two partial products each (the seed coordinate times the
-       lower 12 and the upper 11 bits of S), and U - D.
+       times S as carry-save rows, and U and D.
    * - 3
-     - ``RECIP[f]``, the two seed terms, 40 (U - D) and 5 (U - D).
+     - ``RECIP[f]`` and both moments as carry-save rows modulo 2^33: E minus
+       the seed term, and F minus the seed term plus 1440 (U - D), taken from
+       U and the complement of D.
    * - 4
-     - ``M_eta``, F minus the seed's phi times S, and 45 (U - D).
+     - The low 17 bits of each moment added, with their carry.
    * - 5
-     - ``M_phi``, which adds 45 (U - D) shifted left by 5.
+     - ``M_eta`` and ``M_phi`` complete.
    * - 6
-     - Four partial products of the moments times R: the lower 16 bits of
-       each moment times R (16 by 16, unsigned) and its upper 17 bits times R
-       (17 by 16, signed).
+     - ``M_eta R`` and ``M_phi R`` as carry-save rows.
    * - 7
-     - The two 49-bit products ``M_eta R`` and ``M_phi R``.
+     - The three segments of each product summed both with and without a
+       carry in.
    * - 8
-     - ``d_eta`` and ``d_phi``, as ((M R >> (e + 15)) + 1) >> 1, which equals
-       the rounding of the arithmetic specification.
+     - The segments selected, then ``d_eta`` and ``d_phi``, as
+       ((M R >> (e + 15)) + 1) >> 1, which equals the rounding of the
+       arithmetic specification.
    * - 9
      - The jet: eta, phi after one wrap step, pt saturated at 65535 with its
        flag, the count and the full-width pt.
 
 The moments are formed modulo 2^33. The arithmetic specification bounds them
-by 33 bits, so only the low 33 bits of E, F and the seed terms enter, and the
-adders of registers 3 to 5 are 33 bits wide. The reciprocal table is a
+by 33 bits, so only the low 33 bits of E, F and the seed terms enter. No
+carry chain of the axis is longer than 17 bits, and the segment selects are
+registered apart from the segment sums so that synthesis keeps them apart. The reciprocal table is a
 constant table of 512 entries of 16 bits, built at elaboration by a function
 of the table's formula, and read in register 3. The offsets are held in 11
 bits (the specification keeps them within the cone, below 363 units), and an
@@ -365,18 +373,20 @@ Rank
 
 The rank (``lpw_jet_rank``) keeps the found jets of one event in a list of
 ``JETS`` entries in flops (``ranked``), ordered by the full-width pt
-(``pt_full``), highest first. A jet from the axis is inserted in the cycle it
-arrives. Every entry compares its pt with the new jet's. The entries at or
-above it keep their place, the first entry below it takes the new jet, and
-the entries after that move down one place. A new jet therefore goes after
+(``pt_full``), highest first. Every entry compares its pt with the new jet's
+in the cycle the jet arrives, and the compares are registered. In the next
+cycle the entries at or above it keep their place, the first entry below it
+takes the new jet, and the entries after that move down one place. Jets
+arrive four cycles apart, and an assertion checks that two never arrive in
+consecutive cycles. A new jet therefore goes after
 every entry of equal pt, so jets of equal pt stay in the order they were
 found. A null jet is not inserted.
 
 Jet 0 of every event empties the list before its own insertion, so the list
 holds only the jets of one event and every entry past the found jets is all
-zero, which is the null jet word. Jet k is in the list from cycle 112 + 4k,
-and the list is complete from cycle 172 (jet 15). It is held until the next
-event's jet 0 arrives, at cycle 197 at the earliest, well after the claim has
+zero, which is the null jet word. Jet k is in the list from cycle 113 + 4k,
+and the list is complete from cycle 173 (jet 15). It is held until the next
+event's jet 0 restarts it, at cycle 198 at the earliest, well after the claim has
 written it into the output buffer at 180. No more than ``JETS`` jets arrive
 between two restarts, so no entry falls off the end.
 
