@@ -29,7 +29,7 @@ module lpw_jet_egress_props
   // one ready cycle before the first beat can show, then the older event and this one
   localparam int unsigned ReadyBound = FirstLatency - 1 + 2 * Beats;
 
-  // kept events as the interface spec counts them, two at most
+  // kept events, two at most
   logic taken;
   logic release_event;
   logic [1:0] kept_count;
@@ -132,7 +132,7 @@ module lpw_jet_egress_props
     end
   end
 
-  // head beat as the interface spec lays it out, the higher-ranked jet in the lower word
+  // head beat, the higher-ranked jet in the lower word
   logic [BeatWidth-1:0] head_beat;
   logic [1:0] live;
 

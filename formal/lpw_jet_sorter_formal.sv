@@ -86,7 +86,7 @@ module lpw_jet_sorter_formal
       .truncated(truncated)
   );
 
-  // tags of the list: equal pt in arrival order, and only words of this event
+  // tags of the list: equal pt in arrival order, every tag already given out
   logic [CANDIDATES-1:0] stable_ok;
   logic [CANDIDATES-1:0] arrived_ok;
 
