@@ -259,8 +259,9 @@ module lpw_jet_cluster
 
 `ifndef SYNTHESIS
   initial begin
-    assert (CANDIDATES == 32 || CANDIDATES == 64 || CANDIDATES == 128)
-    else $fatal(1, "lpw_jet_cluster: CANDIDATES must be 32, 64 or 128");
+    assert (CANDIDATES >= 4 && CANDIDATES <= MaxCandidates && CANDIDATES % 4 == 0)
+    else
+      $fatal(1, "lpw_jet_cluster: CANDIDATES must be a multiple of 4 from 4 to %0d", MaxCandidates);
     assert (JETS >= 2 && JETS <= MaxJets && JETS % 2 == 0)
     else $fatal(1, "lpw_jet_cluster: JETS must be even, from 2 to %0d", MaxJets);
   end

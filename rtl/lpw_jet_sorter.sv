@@ -138,8 +138,9 @@ module lpw_jet_sorter
   logic [CANDIDATES-1:0] order_fault;
 
   initial begin
-    assert (CANDIDATES == 32 || CANDIDATES == 64 || CANDIDATES == 128)
-    else $fatal(1, "lpw_jet_sorter: CANDIDATES must be 32, 64 or 128");
+    assert (CANDIDATES >= 4 && CANDIDATES <= MaxCandidates && (CANDIDATES & (CANDIDATES - 1)) == 0)
+    else
+      $fatal(1, "lpw_jet_sorter: CANDIDATES must be a power of two from 4 to %0d", MaxCandidates);
     assert (2 ** ParticleCountWidth > CANDIDATES + WordsPerBeat)
     else $fatal(1, "lpw_jet_sorter: ParticleCountWidth cannot hold the list and two inserts");
   end
