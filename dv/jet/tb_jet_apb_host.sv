@@ -60,7 +60,7 @@ module tb_jet_apb_host
     if (stim[i].addr != AddrControl) cover_hit("staged_write");
   endfunction
 
-  // the scoreboard owns the drain test; the block has no per-event register to read after it
+  // the scoreboard owns the drain test, and the block has no per-event register to read after it
   task automatic drain(int i);
     drain_request = i + 1;
     wait (drain_ack == i + 1);
