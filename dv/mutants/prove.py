@@ -14,10 +14,18 @@ import run
 
 EQUIVALENT = run.HERE / "equivalent.tsv"
 EQUIVALENT_COLUMNS = ["id", "parameters", "blackboxes", "unmatched", "depth", "reason"]
+# the jet finder's claims also name nets whose bits are proved as one partition
+JET_EQUIVALENT_COLUMNS = ["id", "parameters", "blackboxes", "unmatched", "grouped", "depth", "reason"]
+
+
+def claims_file(block):
+    """The jet finder keeps its claims in a file of its own, the released blocks share one."""
+    return run.HERE / "jet_equivalent.tsv" if block == "jet" else EQUIVALENT
 
 
 def read_claims(path=EQUIVALENT):
-    return {row["id"]: row for row in run.read_rows(path, EQUIVALENT_COLUMNS)}
+    columns = JET_EQUIVALENT_COLUMNS if path.name == "jet_equivalent.tsv" else EQUIVALENT_COLUMNS
+    return {row["id"]: row for row in run.read_rows(path, columns)}
 
 
 def items(field):
@@ -57,6 +65,12 @@ def job_text(folder, top, files, claim, typed=()):
     if unmatched:
         lines = "".join(f"gold-nomatch {name}\ngate-nomatch {name}\n" for name in unmatched)
         sections.append(f"[match {top}]\n{lines}")
+
+    # A wide register whose bits all read one shared mux, such as the jet sums' lanes, is proved
+    # faster as one partition than as a partition per field.
+    grouped = items(claim.get("grouped", "-"))
+    if grouped:
+        sections.append("[collect *]\n" + "".join(f"group {name}\n" for name in grouped))
     sections.append(f"[strategy sat]\nuse sat\ndepth {claim['depth']}\n")
     sections.append(f"[strategy sby]\nuse sby\ndepth {claim['depth']}\nengine smtbmc yices\n")
     return "\n".join(sections)
@@ -113,7 +127,7 @@ def main():
 
     table = run.TABLE if args.block == "lpw" else run.HERE / f"{args.block}_mutants.tsv"
     rows = {row["id"]: row for row in run.read_rows(table, run.COLUMNS)}
-    claims = read_claims()
+    claims = read_claims(claims_file(args.block))
     failed = 0
     prefix = {"lpw": "m", "pvf": "p", "jet": "j"}[args.block]
     for mutant, claim in claims.items():

@@ -73,7 +73,8 @@ def top_level(test):
 
 
 def copy_tree(destination, test):
-    """Copy the work tree without build output, version control or other units' tests.
+    """Copy the work tree without build output, version control, other units' tests or the
+    models' self-tests, which read no RTL.
 
     A top-level test keeps only its own line of its block's tests.txt.
     """
@@ -87,6 +88,8 @@ def copy_tree(destination, test):
             return [name for name in names if name in top_ignore]
         if here == ROOT / "dv" / "unit":
             return [name for name in names if name != test and (here / name).is_dir()]
+        if here == ROOT / "dv" / "model":
+            return [name for name in names if re.fullmatch(r"test_\w+\.py", name) or name == "__pycache__"]
         return [name for name in names if name == "__pycache__"]
 
     shutil.copytree(ROOT, destination, ignore=ignore, symlinks=True)
@@ -336,7 +339,7 @@ def main():
 
     # a survivor with a claim of equivalence counts once its proof passes
     import prove
-    claims = prove.read_claims()
+    claims = prove.read_claims(prove.claims_file(args.block))
     claimed = [row for row in chosen if outcomes[row["id"]][0] == SURVIVED and row["id"] in claims]
     share = max(1, args.jobs // max(1, len(claimed)))
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
