@@ -150,11 +150,15 @@ header:
 MUTANT_TESTS ?= alpha control egress ingest stats weight
 # units of the primary-vertex finder whose rows run, added as each unit's own tests first pass
 PVF_MUTANT_UNITS ?= ingest histogram peak vertex associate egress control
+# units of the jet finder whose rows run, added as each unit's own tests first pass
+JET_MUTANT_UNITS ?= ingest sorter cluster sums axis rank egress control
 
 mutants:
 	@status=0; \
 	python3 dv/mutants/run.py --jobs $(JOBS) --build $(BUILD)/mutants --tests "$(MUTANT_TESTS)" || status=1; \
 	python3 dv/mutants/run.py --block pvf --jobs $(JOBS) --build $(BUILD)/mutants --units "$(PVF_MUTANT_UNITS)" \
+	  || status=1; \
+	python3 dv/mutants/run.py --block jet --jobs $(JOBS) --build $(BUILD)/mutants --units "$(JET_MUTANT_UNITS)" \
 	  || status=1; \
 	exit $$status
 
