@@ -636,19 +636,19 @@ block needs 90% of lines and of branches and every cover point hit.
      - result
    * - lines
      - 90%
-     - 99.4% of 530 lines
+     - 100% of 527 lines
    * - branches
      - 90%
-     - 99.3% of 305 branches
+     - 100% of 303 branches
    * - cover points
      - every one
      - all 89 hit
 
-The figures were measured with the jet finder's part of ``make coverage``
-alone (``tools/run_tests.sh`` with ``COVERAGE=1`` and ``TEST_BLOCKS=jet``,
-then the summary over ``rtl/lpw_jet.f``), which took 9 minutes with
-``JOBS=3``. The points not reached are three line points of the axis and two
-branch points of the cluster. No exclusion is given for them.
+The figures were measured by ``make coverage`` under ``.ci/run`` on a clean
+clone. Three exclusions apply to the block, each with its reason in
+``dv/coverage/exclusions.txt``: the axis's constant reciprocal function, which
+runs only at elaboration, and the two early returns of the cluster's check of
+the loaded list, which only a list out of order takes.
 
 Running
 -------
