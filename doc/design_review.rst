@@ -397,9 +397,9 @@ specification before the block's RTL was merged.
      - high
      - The ingest takes the configuration at the event's first beat and
        every step of the event uses that copy.
-     - ``pvf_cfg_last_beat`` and ``pvf_mixed_random`` (an apply after an
-       event's last beat, before the next first beat). No test performs the
-       apply in the middle of an event, as the known issues say.
+     - ``pvf_apply_timing`` and ``pvf_apply_timing_random`` (applies
+       performed from five edges before to five after a first and a last
+       beat), ``pvf_cfg_last_beat``, ``pvf_mixed_random``
    * - PV-6
      - The context was said to live until the next event closes, which can
        be at its cycle 0, and the output buffer formed ``tuser`` and ``tlast``
