@@ -141,6 +141,7 @@ synth:
 	$(call SYNTHESIS,$(LANES),$(BUILD)/synth)
 	@cat $(BUILD)/synth/summary.txt
 	@grep -qE '^worst_setup_slack_ps -?[0-9]' $(BUILD)/synth/summary.txt || { echo "no timed path"; exit 1; }
+	@grep -qE '^worst_setup_slack_ps [0-9]' $(BUILD)/synth/summary.txt || { echo "negative slack"; exit 1; }
 
 header:
 	python3 dv/unit/control/check_regs.py
