@@ -574,6 +574,22 @@ Unit testbenches
 
 ``make test`` runs each with seeds 1, 2 and 3.
 
+Proofs
+------
+
+``make formal`` proves the sorter at 4, 8 and 32 candidates (the list ordered
+and equal to a stable insertion of the words taken since the swap, balanced by
+the truncated count), the cluster at 4 and 8 candidates (every seed at the
+first unused slot and above the threshold, a particle in one jet at most, the
+cone test by the arithmetic specification's formula) and the egress at 2, 4
+and 8 jets (AXI hold, kept events in claim order with their own jets, whole
+drops at the claim, the first beat's cycle and a ready bound, the retire
+record). Every proof is unbounded. ``formal/README.rst`` gives the properties,
+harnesses and run times. The same property modules are bound into the
+sorter, cluster and egress of every top-level test through
+``formal/jet_checks.f``, so the properties also run as concurrent assertions
+at the product size.
+
 Model tests
 -----------
 
