@@ -9,6 +9,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import lpw_jet_cases as cases  # noqa: E402
+from lpw_case_io import SWEEP_LEAD  # noqa: E402
 import lpw_jet_events as ev  # noqa: E402
 from lpw_jet_model import (RECIP, TIME_CLOSE, AmbiguousAccess, Block, egress,  # noqa: E402
                            jet_word, make_word, split_jet_word, wrap_difference)
@@ -343,7 +344,7 @@ def test_timed_apply_groups():
     stim = case.stim
     either = [group for group in case.expect if isinstance(group, list)
               and sum(1 for line in group if line.startswith("Y ")) == 2]
-    assert len(either) == len(cases.SWEEP_LEAD)
+    assert len(either) == len(SWEEP_LEAD)
     for group in either:
         marks = [n for n, line in enumerate(group) if line.startswith("Y ")]
         early, late = group[marks[0] + 1:marks[1]], group[marks[1] + 1:]
