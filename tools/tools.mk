@@ -36,6 +36,12 @@ LINT_JET_VERILATOR = verilator --lint-only -Wall --top-module lpw_jet_top -GCAND
 LINT_JET_SLANG = slang --quiet --top lpw_jet_top -G CANDIDATES=$(1) -G JETS=$(2) -Werror --error-limit 0 \
   -f rtl/lpw_jet.f
 
+# lint of the tau and isolation engine, one build of $(1) particles and lists of $(2) entries
+LINT_TAU_VERILATOR = verilator --lint-only -Wall --top-module lpw_tau_top -GPARTICLES=$(1) -GLIST=$(2) \
+  lint/verilator.vlt -f rtl/lpw_tau.f
+LINT_TAU_SLANG = slang --quiet --top lpw_tau_top -G PARTICLES=$(1) -G LIST=$(2) -Werror --error-limit 0 \
+  -f rtl/lpw_tau.f
+
 # formatter, with failsafe_success off so that a file it cannot parse fails instead of passing unchanged
 FORMAT = verible-verilog-format --flagfile=lint/verible_format.flags --failsafe_success=false
 
@@ -51,6 +57,9 @@ ELAB_PVF = gatesyn lint --top lpw_pvf_top --rules chip --no-latches --portable -
 
 # elaboration check of the jet finder's product build
 ELAB_JET = gatesyn lint --top lpw_jet_top --rules chip --no-latches --portable -f rtl/lpw_jet.f
+
+# elaboration check of the tau and isolation engine's product build
+ELAB_TAU = gatesyn lint --top lpw_tau_top --rules chip --no-latches --portable -f rtl/lpw_tau.f
 
 RTL_LIST ?= rtl/lpw.f
 
