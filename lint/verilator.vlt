@@ -4,6 +4,7 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/lpw_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/lpw_tables_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/lpw_jet_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/lpw_tau_pkg.sv"
 
 // the synchronizer's last stage is data within the chain and the asynchronous
 // reset of the logic that it serves
