@@ -36,10 +36,12 @@ ci:
 ci-tools:
 	@echo $(CI_TOOLS)
 
-# modules that both blocks use
+# modules that the companion blocks share
 SHARED_MODULES = $(addprefix rtl/,lpw_apb_bridge.sv lpw_apb_core.sv lpw_apb_port.sv lpw_counter.sv \
-  lpw_counter_bank.sv lpw_egress_bank.sv lpw_event_framer.sv lpw_reset_sync.sv lpw_slot_claim.sv \
-  lpw_staged_config.sv lpw_sync.sv)
+  lpw_counter_bank.sv lpw_egress_bank.sv lpw_event_framer.sv lpw_ingest_front.sv lpw_reset_sync.sv \
+  lpw_slot_claim.sv lpw_staged_config.sv lpw_sync.sv)
+# shared modules that Lithophone-PUPPI does not use, kept out of its list
+COMPANION_MODULES = $(addprefix rtl/,lpw_ingest_front.sv)
 
 # packages first, the base package ahead of those that import it, and the top last
 PVF_FILES = $(sort $(wildcard rtl/lpw_pvf_*.sv))
@@ -53,7 +55,7 @@ JET_MODULES = $(SHARED_MODULES) \
   $(filter-out $(JET_PACKAGES) rtl/lpw_jet_top.sv,$(JET_FILES)) rtl/lpw_jet_top.sv
 RTL_PACKAGES = rtl/lpw_pkg.sv \
   $(filter-out rtl/lpw_pkg.sv $(PVF_FILES) $(JET_FILES),$(sort $(wildcard rtl/lpw_*_pkg.sv)))
-RTL_MODULES = $(filter-out $(RTL_PACKAGES) $(PVF_FILES) $(JET_FILES) rtl/lpw_top.sv,$(sort $(wildcard rtl/lpw_*.sv))) \
+RTL_MODULES = $(filter-out $(RTL_PACKAGES) $(PVF_FILES) $(JET_FILES) $(COMPANION_MODULES) rtl/lpw_top.sv,$(sort $(wildcard rtl/lpw_*.sv))) \
   rtl/lpw_top.sv
 
 # every RTL and testbench file, checked against the formatter and rewritten by make format

@@ -69,13 +69,15 @@ holds its results until the fixed claim.
 Ingest
 ------
 
-The ingest (``lpw_jet_ingest``) frames events with the shared event framer
-(``lpw_event_framer``), which paces first beats 86 cycles apart, closes an
-event at the end of cycle 85 and discards beats up to ``tlast`` after a forced
-close. At the first beat the ingest copies ``cfg_next`` and the sequence
-number into one of two context buffers, so that the next event can start
-while the closed one still waits for its swap. A beat accepted in cycle t
-passes four registers.
+The ingest (``lpw_jet_ingest``) is built on the shared ingest front end
+(``lpw_ingest_front``), which it shares with the primary-vertex finder. The
+front end holds the event framer (``lpw_event_framer``), which paces first
+beats 86 cycles apart, closes an event at the end of cycle 85 and discards
+beats up to ``tlast`` after a forced close. It also holds the input register.
+At the first beat it copies ``cfg_next`` and the sequence number into one of
+two context buffers, so that the next event can start while the closed one
+still waits for its swap, and it times the swap from the close. A beat
+accepted in cycle t passes four registers.
 
 .. list-table::
    :header-rows: 1

@@ -28,7 +28,10 @@ configuration (``lpw_staged_config``), the reset synchronizer, the egress
 buffer bank (``lpw_egress_bank``, with the beat as a type parameter), the
 egress's slot claim (``lpw_slot_claim``) and the ingest's event framing
 (``lpw_event_framer``: pacing, forced close, discard, sequence number and fill
-buffer).
+buffer). The ingest front end (``lpw_ingest_front``) is shared with the jet
+finder. It holds the framer, the input register, the two context buffers
+that take the configuration and sequence number at each first beat, and the
+timing of the context's swap.
 
 Clocks and resets
 -----------------

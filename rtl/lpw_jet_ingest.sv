@@ -95,12 +95,15 @@ module lpw_jet_ingest
   logic first_beat;
   logic discard;
   logic close_at_limit;
-  logic [AgeWidth-1:0] slot_age;
-  logic fill_buffer;
 
-  // configuration and number of each buffer's event
+  // configuration of each buffer's event
   jet_cfg_t [Buffers-1:0] meta_cfg;
-  logic [Buffers-1:0][SeqWidth-1:0] meta_seq;
+
+  // front end outputs that this ingest does not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [AgeWidth-1:0] slot_age;
+  logic swap_buffer;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // input register
   logic in_open;
@@ -142,62 +145,45 @@ module lpw_jet_ingest
   logic event_overlong;
 
   // context
-  logic [SwapDelay-2:0] swap_pipe;
-  logic [SwapDelay-2:0] swap_buffer;
   logic swap_load;
-  logic swap_from;
+  jet_cfg_t swap_cfg;
+  logic [SeqWidth-1:0] swap_seq;
 
-  lpw_event_framer #(
+  lpw_ingest_front #(
+      .cfg_t      (jet_cfg_t),
       .SLOT_CYCLES(SlotCycles),
       .CLOSE_CYCLE(TimeClose),
+      .SWAP_DELAY (SwapDelay),
       .SEQ_WIDTH  (SeqWidth),
-      .AGE_WIDTH  (AgeWidth)
-  ) u_framer (
+      .AGE_WIDTH  (AgeWidth),
+      .BEAT_WIDTH (BeatWidth)
+  ) u_front (
       .clk(clk),
       .rst_n(rst_n),
       .s_axis_tvalid(s_axis_tvalid),
       .s_axis_tready(s_axis_tready),
+      .s_axis_tdata(s_axis_tdata),
       .s_axis_tlast(s_axis_tlast),
+      .cfg_next(cfg_next),
       .accept(accept),
       .first_beat(first_beat),
       .discard(discard),
       .close_at_limit(close_at_limit),
       .slot_age(slot_age),
       .event_seq(event_seq),
-      .fill_buffer(fill_buffer)
+      .in_open(in_open),
+      .in_first(in_first),
+      .in_discard(in_discard),
+      .in_buffer(in_buffer),
+      .in_data(in_data),
+      .buffer_cfg(meta_cfg),
+      .swap_load(swap_load),
+      .swap_buffer(swap_buffer),
+      .swap_cfg(swap_cfg),
+      .swap_seq(swap_seq)
   );
 
   assign event_start = first_beat;
-
-  // configuration snapshot at the first beat
-  always_ff @(posedge clk) begin
-    if (first_beat) begin
-      meta_cfg[!fill_buffer] <= cfg_next;
-      meta_seq[!fill_buffer] <= event_seq;
-    end
-  end
-
-  // input register
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_open <= 1'b0;
-      in_first <= 1'b0;
-      in_discard <= 1'b0;
-      in_buffer <= 1'b0;
-    end else begin
-      in_open <= accept && !discard;
-      in_first <= first_beat;
-      in_discard <= accept && discard;
-      in_buffer <= first_beat ? !fill_buffer : fill_buffer;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (accept) begin
-      in_data <= s_axis_tdata;
-    end
-  end
-
   assign in_word = in_data;
 
   // null words, the constituent cut and the product rows
@@ -355,26 +341,13 @@ module lpw_jet_ingest
   // the edge ending 88 and the next event's first count at the edge ending 89 at the earliest.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      swap_pipe   <= '0;
-      swap_buffer <= '0;
-    end else begin
-      swap_pipe   <= {swap_pipe[SwapDelay-3:0], slot_age == AgeWidth'(TimeClose)};
-      swap_buffer <= {swap_buffer[SwapDelay-3:0], fill_buffer};
-    end
-  end
-
-  assign swap_load = swap_pipe[SwapDelay-2];
-  assign swap_from = swap_buffer[SwapDelay-2];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
       swap <= 1'b0;
       ctx  <= '0;
     end else begin
       swap <= swap_load;
       if (swap_load) begin
-        ctx.cfg <= meta_cfg[swap_from];
-        ctx.seq <= meta_seq[swap_from];
+        ctx.cfg <= swap_cfg;
+        ctx.seq <= swap_seq;
         ctx.overlong <= event_overlong;
         ctx.count <= event_count;
       end

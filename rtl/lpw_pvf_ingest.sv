@@ -49,12 +49,14 @@ module lpw_pvf_ingest
   logic first_beat;
   logic discard;
   logic close_at_limit;
-  logic [AgeWidth-1:0] slot_age;
-  logic fill_buffer;
 
-  // configuration and number of each buffer's event
+  // configuration of each buffer's event
   pvf_cfg_t [Buffers-1:0] meta_cfg;
-  logic [Buffers-1:0][SeqWidth-1:0] meta_seq;
+
+  // front end output that this ingest does not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [AgeWidth-1:0] slot_age;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // input register
   logic in_open;
@@ -97,62 +99,47 @@ module lpw_pvf_ingest
   track_t [WordsPerBeat-1:0] write_word;
 
   // context
-  logic [SwapDelay-2:0] swap_pipe;
-  logic [SwapDelay-2:0] swap_buffer;
   logic swap_load;
   logic swap_from;
+  pvf_cfg_t swap_cfg;
+  logic [SeqWidth-1:0] swap_seq;
 
-  // event framing
-  lpw_event_framer #(
+  // event framing, input register and configuration snapshot
+  lpw_ingest_front #(
+      .cfg_t      (pvf_cfg_t),
       .SLOT_CYCLES(SlotCycles),
       .CLOSE_CYCLE(TimeClose),
+      .SWAP_DELAY (SwapDelay),
       .SEQ_WIDTH  (SeqWidth),
-      .AGE_WIDTH  (AgeWidth)
-  ) u_framer (
+      .AGE_WIDTH  (AgeWidth),
+      .BEAT_WIDTH (BeatWidth)
+  ) u_front (
       .clk(clk),
       .rst_n(rst_n),
       .s_axis_tvalid(s_axis_tvalid),
       .s_axis_tready(s_axis_tready),
+      .s_axis_tdata(s_axis_tdata),
       .s_axis_tlast(s_axis_tlast),
+      .cfg_next(cfg_next),
       .accept(accept),
       .first_beat(first_beat),
       .discard(discard),
       .close_at_limit(close_at_limit),
       .slot_age(slot_age),
       .event_seq(event_seq),
-      .fill_buffer(fill_buffer)
+      .in_open(in_open),
+      .in_first(in_first),
+      .in_discard(in_discard),
+      .in_buffer(in_buffer),
+      .in_data(in_data),
+      .buffer_cfg(meta_cfg),
+      .swap_load(swap_load),
+      .swap_buffer(swap_from),
+      .swap_cfg(swap_cfg),
+      .swap_seq(swap_seq)
   );
 
   assign event_start = first_beat;
-
-  // configuration snapshot at the first beat
-  always_ff @(posedge clk) begin
-    if (first_beat) begin
-      meta_cfg[!fill_buffer] <= cfg_next;
-      meta_seq[!fill_buffer] <= event_seq;
-    end
-  end
-
-  // input register
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_open <= 1'b0;
-      in_first <= 1'b0;
-      in_discard <= 1'b0;
-      in_buffer <= 1'b0;
-    end else begin
-      in_open <= accept && !discard;
-      in_first <= first_beat;
-      in_discard <= accept && discard;
-      in_buffer <= first_beat ? !fill_buffer : fill_buffer;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (accept) begin
-      in_data <= s_axis_tdata;
-    end
-  end
 
   // classify: null word, cuts, weight and bin
   assign in_word = in_data;
@@ -304,27 +291,14 @@ module lpw_pvf_ingest
   // event's counts are final and its last store write and fill are under way
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      swap_pipe   <= '0;
-      swap_buffer <= '0;
-    end else begin
-      swap_pipe   <= {swap_pipe[SwapDelay-3:0], slot_age == AgeWidth'(TimeClose)};
-      swap_buffer <= {swap_buffer[SwapDelay-3:0], fill_buffer};
-    end
-  end
-
-  assign swap_load = swap_pipe[SwapDelay-2];
-  assign swap_from = swap_buffer[SwapDelay-2];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
       ctx_valid <= 1'b0;
       ctx <= '0;
       ctx_buffer <= 1'b0;
     end else begin
       ctx_valid <= swap_load;
       if (swap_load) begin
-        ctx.cfg <= meta_cfg[swap_from];
-        ctx.seq <= meta_seq[swap_from];
+        ctx.cfg <= swap_cfg;
+        ctx.seq <= swap_seq;
         ctx.truncated <= event_truncated;
         ctx.overlong <= event_overlong;
         ctx.stored <= event_stored;
