@@ -24,7 +24,7 @@ def number(text):
 
 
 def package_constants(text):
-    """Addresses, counter slots, group indices and bit positions of the register package."""
+    """Addresses, counter slots, target group layout and bit positions of the register package."""
     addresses = {}
     for name, value in re.findall(r"localparam logic \[AddrWidth-1:0\] Addr(\w+) = 12'h([0-9A-F]+);", text):
         addresses[snake(name)] = int(value, 16)
