@@ -528,3 +528,71 @@ JF-9) were fixed in the specification before the block's top was merged.
      - low
      - The range is stated for every jet.
      - ``jet_phi_wrap``
+
+Tau and isolation engine
+------------------------
+
+The plan of the tau and isolation engine was reviewed before its specification
+by a reviewer who read the requirements, the plan and the parts of the other
+plans that it refers to. It worked the full-rate event cycle by cycle and the
+limit cases, and found five faults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 8 26 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - TI-1
+     - The context was taken at the swap (about cycle 90), after the next
+       event's first beat (cycle 86 at the earliest) had replaced the
+       configuration snapshot and sequence number. With events back to back
+       and a radius applied between them, event n's centres used n+1's
+       radius, its ``tuser`` carried n+1's number, and its counts took in up
+       to six of n+1's words.
+     - high
+     - Two context buffers, as in the jet finder's ingest. The configuration
+       and the number go into the event's own buffer at its first beat, the
+       counts are kept by words tagged with their event, and the swap moves
+       the closed event's buffer into the context.
+     - ``tau_radius_apply``
+   * - TI-2
+     - The rank list restarted on seed 0 of an event, which an event with no
+       seed never produced. After an event that sent three taus, an event
+       without a seed sent the same three taus again under its own number,
+       and ``TAUS_SENT`` exceeded ``TAUS``. The target words had the same
+       fault.
+     - high
+     - Every centre, null or not, leaves the sums and the resolve with its
+       index. Seed 0 restarts the rank list whatever it is, and every target
+       entry writes its word, null for a null entry.
+     - ``tau_no_seeds_after_taus``
+   * - TI-3
+     - The third lane stage (a 20-bit ``dr2`` add, then the compares) was
+       estimated at about 1.9 ns against 1.739 ns.
+     - low
+     - No change to the stage count. The two compares run side by side, and
+       the jet finder's cluster, which has the same stage (add and compare
+       against the cone), has a worst slack of +373.6 ps in its synthesis. A
+       fourth lane stage is allowed if synthesis needs it, and the latency
+       has room for it.
+     - ``make tau-synth`` (the lanes' slack), not yet measured
+   * - TI-4
+     - A float64 model that decides cones on distances in radians cannot match
+       the exact RTL on a cone edge. With an outer radius of 8281 a particle
+       at deta 0 and dphi 91 is inside in integers and outside in float64.
+     - medium
+     - Both model answers decide every cone on the integer ``dr2`` in
+       (pi/720)^2 units, which float64 holds exactly.
+     - ``tau_cone_edge``, the model self-tests
+   * - TI-5
+     - The target word passes its input bits through, but the store and the
+       list entries kept only pt, eta, phi and type, so a muon target's
+       ``pv`` flag would leave as 0.
+     - low
+     - The store and the target list carry bits 42:0 (pt, eta, phi, type and
+       ``pv``), and the target word keeps them.
+     - ``tau_muon_pv``
