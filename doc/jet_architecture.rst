@@ -147,14 +147,16 @@ Sorter
 ------
 
 The sorter (``lpw_jet_sorter``) holds ``CANDIDATES`` entries in flops, valid
-entries first and ordered by pt, entry 0 the highest. Each cycle it takes the
-pair ``insert[1:0]`` from the ingest. Every entry compares its pt with both
-new words. An entry is ahead of a new word when it is valid and its pt is at
-least the word's pt, and every entry is ahead of an absent word. Because the
-ingest orders the pair, both compare results are a run of ones followed by
-zeros, and an entry ahead of ``insert[0]`` is also ahead of ``insert[1]``.
-With p entries ahead of ``insert[0]`` and q ahead of ``insert[1]``, entry j
-takes:
+entries first and ordered by pt, entry 0 the highest. It is built on the
+shared sorted list (``lpw_sort_list``), whose entries hold a key beside an
+opaque payload, with pt as the 16-bit key and the other particle fields as the
+payload. Each cycle it takes the pair ``insert[1:0]`` from the ingest. Every
+entry compares its pt with both new words. An entry is ahead of a new word
+when it is valid and its pt is at least the word's pt, and every entry is
+ahead of an absent word. Because the ingest orders the pair, both compare
+results are a run of ones followed by zeros, and an entry ahead of
+``insert[0]`` is also ahead of ``insert[1]``. With p entries ahead of
+``insert[0]`` and q ahead of ``insert[1]``, entry j takes:
 
 - its own value, for j < p;
 - ``insert[0]``, for j = p;
