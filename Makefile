@@ -38,10 +38,10 @@ ci-tools:
 
 # modules that the companion blocks share
 SHARED_MODULES = $(addprefix rtl/,lpw_apb_bridge.sv lpw_apb_core.sv lpw_apb_port.sv lpw_counter.sv \
-  lpw_counter_bank.sv lpw_egress_bank.sv lpw_event_framer.sv lpw_ingest_front.sv lpw_reset_sync.sv \
-  lpw_slot_claim.sv lpw_sort_list.sv lpw_staged_config.sv lpw_sync.sv)
+  lpw_counter_bank.sv lpw_egress_bank.sv lpw_event_framer.sv lpw_ingest_front.sv lpw_rank_list.sv \
+  lpw_reset_sync.sv lpw_slot_claim.sv lpw_sort_list.sv lpw_staged_config.sv lpw_sync.sv)
 # shared modules that Lithophone-PUPPI does not use, kept out of its list
-COMPANION_MODULES = $(addprefix rtl/,lpw_ingest_front.sv lpw_sort_list.sv)
+COMPANION_MODULES = $(addprefix rtl/,lpw_ingest_front.sv lpw_rank_list.sv lpw_sort_list.sv)
 
 # packages first, the base package ahead of those that import it, and the top last
 PVF_FILES = $(sort $(wildcard rtl/lpw_pvf_*.sv))

@@ -377,14 +377,16 @@ Rank
 
 The rank (``lpw_jet_rank``) keeps the found jets of one event in a list of
 ``JETS`` entries in flops (``ranked``), ordered by the full-width pt
-(``pt_full``), highest first. Every entry compares its pt with the new jet's
-in the cycle the jet arrives, and the compares are registered. In the next
-cycle the entries at or above it keep their place, the first entry below it
-takes the new jet, and the entries after that move down one place. Jets
+(``pt_full``), highest first. It is built on the shared rank list
+(``lpw_rank_list``), with ``pt_full`` as the key, the jet word as the item and
+``found`` as the item's valid flag. Every entry compares its pt with the new
+jet's in the cycle the jet arrives, and the compares are registered. In the
+next cycle the entries at or above it keep their place, the first entry below
+it takes the new jet, and the entries after that move down one place. Jets
 arrive four cycles apart, and an assertion checks that two never arrive in
-consecutive cycles. A new jet therefore goes after
-every entry of equal pt, so jets of equal pt stay in the order they were
-found. A null jet is not inserted.
+consecutive cycles. A new jet therefore goes after every entry of equal pt, so
+jets of equal pt stay in the order they were found. A null jet is not
+inserted.
 
 Jet 0 of every event empties the list before its own insertion, so the list
 holds only the jets of one event and every entry past the found jets is all

@@ -13,63 +13,33 @@ module lpw_jet_rank
     output jet_t [JETS-1:0] ranked
 );
 
-  // jet 0 of every event starts the list again
-  logic restart;
-  logic [JETS-1:0] keep;
-  jet_t [JETS-1:0] ranked_next;
+  logic [JETS-1:0] ranked_found;
+  logic [JETS-1:0][SumPtWidth-1:0] ranked_pt;
+  jet_word_t [JETS-1:0] ranked_word;
 
-  // The compares are registered and the list moves a cycle after the jet arrives, because the
-  // compare and the select of every entry did not fit one cycle with margin. Jets arrive four
-  // cycles apart, so the list holds still between the two.
-  logic placing;
-  logic place_restart;
-  logic [JETS-1:0] place_keep;
-  jet_t place_jet;
-
-  assign restart = jet_index == '0;
-
-  always_comb begin
-    for (int i = 0; i < JETS; i++) begin
-      keep[i] = !restart && ranked[i].found && ranked[i].pt_full >= jet.pt_full;
-    end
-  end
-
-  // a null jet is never inserted, but jet 0 empties the list even when it is null
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      placing <= 1'b0;
-    end else begin
-      placing <= jet_valid && (jet.found || restart);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (jet_valid) begin
-      place_restart <= restart;
-      place_keep <= keep;
-      place_jet <= jet;
-    end
-  end
+  lpw_rank_list #(
+      .item_t(jet_word_t),
+      .ENTRIES(JETS),
+      .KEY_WIDTH(SumPtWidth),
+      .INDEX_WIDTH(JetIndexWidth)
+  ) u_list (
+      .clk(clk),
+      .rst_n(rst_n),
+      .item_valid(jet_valid),
+      .item_index(jet_index),
+      .item_found(jet.found),
+      .item_key(jet.pt_full),
+      .item(jet.word),
+      .ranked_found(ranked_found),
+      .ranked_key(ranked_pt),
+      .ranked_item(ranked_word)
+  );
 
   always_comb begin
     for (int i = 0; i < JETS; i++) begin
-      if (place_keep[i]) begin
-        ranked_next[i] = ranked[i];
-      end else if (i == 0 || place_keep[i-1]) begin
-        ranked_next[i] = place_jet;
-      end else if (place_restart) begin
-        ranked_next[i] = '0;
-      end else begin
-        ranked_next[i] = ranked[i-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ranked <= '0;
-    end else if (placing) begin
-      ranked <= ranked_next;
+      ranked[i].found = ranked_found[i];
+      ranked[i].pt_full = ranked_pt[i];
+      ranked[i].word = ranked_word[i];
     end
   end
 
@@ -79,33 +49,8 @@ module lpw_jet_rank
     else $fatal(1, "lpw_jet_rank: JETS must be an even number from 2 to %0d", MaxJets);
   end
 
-  // jets of one event arrive in order, and no more than the list holds
-  logic [JetIndexWidth-1:0] index_next;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      index_next <= '0;
-    end else if (jet_valid) begin
-      index_next <= (jet_index == JetIndexWidth'(JETS - 1)) ? '0 : jet_index + 1'b1;
-    end
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      jet_valid |-> jet_index == index_next || jet_index == '0);
-  assert property (@(posedge clk) disable iff (!rst_n) jet_valid |-> int'(jet_index) < JETS);
-  assert property (@(posedge clk) disable iff (!rst_n) jet_valid |=> !jet_valid);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      jet_valid && jet.found && !restart |-> !ranked[JETS-1].found);
+  // a null jet is all zero
   assert property (@(posedge clk) disable iff (!rst_n) jet_valid && !jet.found |-> jet == '0);
-
-  // found entries first, by pt, and every null entry all zero
-  for (genvar i = 0; i < JETS; i++) begin : g_entry
-    assert property (@(posedge clk) disable iff (!rst_n) !ranked[i].found |-> ranked[i] == '0);
-    if (i > 0) begin : g_order
-      assert property (@(posedge clk) disable iff (!rst_n)
-          ranked[i].found |-> ranked[i-1].found && ranked[i-1].pt_full >= ranked[i].pt_full);
-    end
-  end
 `endif
 
 endmodule
