@@ -1,0 +1,4 @@
+rtl/lpw_tau_pkg.sv
+rtl/lpw_tau_resolve.sv
+dv/unit/tb_unit_pkg.sv
+dv/unit/tau_resolve/tb_tau_resolve.sv
