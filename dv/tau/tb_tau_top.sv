@@ -1,0 +1,275 @@
+`timescale 1ns / 1ps
+
+`ifndef TB_PARTICLES
+`define TB_PARTICLES 128
+`endif
+
+`ifndef TB_LIST
+`define TB_LIST 16
+`endif
+
+module tb_tau_top
+  import tb_replay_pkg::*;
+  import tb_tau_pkg::*;
+#(
+    parameter int unsigned PARTICLES = `TB_PARTICLES,
+    parameter int unsigned LIST = `TB_LIST
+);
+
+  localparam string TopName = "tb_tau_top";
+  localparam int BeatWidth = 128;
+  localparam int EventBeats = LIST;
+
+  logic clk;
+  logic rst_n;
+  logic pclk;
+  logic presetn;
+
+  logic s_axis_tvalid;
+  logic s_axis_tready;
+  logic [BeatWidth-1:0] s_axis_tdata;
+  logic s_axis_tlast;
+  logic m_axis_tvalid;
+  logic m_axis_tready;
+  logic [BeatWidth-1:0] m_axis_tdata;
+  logic m_axis_tlast;
+  logic [TuserWidth-1:0] m_axis_tuser;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+
+  `include "tb_replay_top.svh"
+
+lpw_tau_top #(
+      .PARTICLES(PARTICLES),
+      .LIST(LIST)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pclk(pclk),
+      .presetn(presetn),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata(s_axis_tdata),
+      .s_axis_tlast(s_axis_tlast),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tlast(m_axis_tlast),
+      .m_axis_tuser(m_axis_tuser),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
+  );
+
+  tb_upstream u_upstream (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tvalid(s_axis_tvalid),
+      .tready(s_axis_tready),
+      .tdata(s_axis_tdata),
+      .tlast(s_axis_tlast)
+  );
+
+  tb_consumer #(
+      .TUSER_WIDTH(TuserWidth)
+  ) u_consumer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tvalid(m_axis_tvalid),
+      .tready(consumer_ready),
+      .tdata(m_axis_tdata),
+      .tlast(m_axis_tlast),
+      .tuser(m_axis_tuser)
+  );
+
+  tb_tau_apb_host u_apb (
+      .pclk(pclk),
+      .presetn(presetn),
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
+  );
+
+  tb_tau_scoreboard #(
+      .PARTICLES(PARTICLES),
+      .LIST(LIST)
+  ) u_scoreboard (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_tvalid(s_axis_tvalid),
+      .s_tready(s_axis_tready),
+      .s_tdata(s_axis_tdata),
+      .s_tlast(s_axis_tlast),
+      .m_tvalid(m_axis_tvalid),
+      .m_tready(m_axis_tready),
+      .m_tdata(m_axis_tdata),
+      .m_tlast(m_axis_tlast),
+      .m_tuser(m_axis_tuser)
+  );
+
+  initial begin
+    string names[$];
+    replay_start();
+    names = '{
+        "drop",
+        "last_beat_at_claim_edge",
+        "drop_under_stall",
+        "drop_with_taus",
+        "drop_with_targets",
+        "slot_freed_at_claim",
+        "event_empty",
+        "event_full",
+        "event_overlong",
+        "event_particles_truncated",
+        "event_seeds_truncated",
+        "event_targets_truncated",
+        "event_no_tau",
+        "event_no_target",
+        "beat_discarded",
+        "overlong_input",
+        "back_to_back_event",
+        "first_beat_held",
+        "input_gap",
+        "null_word",
+        "output_backpressure",
+        "first_beat_back_to_back",
+        "beat_half_null",
+        "tau_sent",
+        "target_sent",
+        "particle_below_cut",
+        "particle_at_cut",
+        "list_pt_tie",
+        "seed_truncated_at_equal_pt",
+        "phi_illegal",
+        "eta_edge",
+        "type_illegal",
+        "seed_at_threshold",
+        "seed_also_target",
+        "target_at_threshold",
+        "target_disabled",
+        "target_electron",
+        "target_muon",
+        "target_photon",
+        "target_pv",
+        "seed_cleaned",
+        "particle_at_inner_edge",
+        "particle_at_outer_edge",
+        "annulus_empty",
+        "wrap_up",
+        "wrap_down",
+        "prongs_saturated",
+        "tau_isolated",
+        "tau_not_isolated",
+        "tau_isolation_at_limit",
+        "tau_pt_saturated",
+        "tau_isolation_saturated",
+        "target_isolated",
+        "target_not_isolated",
+        "target_isolation_at_limit",
+        "target_isolation_saturated",
+        "rank_tie",
+        "rank_reordered",
+        "taus_all_found",
+        "targets_all_kept",
+        "core_reset",
+        "apb_reset",
+        "both_resets",
+        "core_reset_forgets_events",
+        "core_reset_cuts_output",
+        "core_reset_in_input",
+        "core_reset_in_processing",
+        "core_reset_in_output",
+        "core_reset_idle",
+        "core_reset_in_flight",
+        "apb_reset_in_flight",
+        "pslverr_after_core_reset",
+        "pslverr_after_apb_reset",
+        "pslverr_address",
+        "pslverr_read_only",
+        "pslverr_read_control",
+        "pslverr_apply",
+        "pslverr_pending",
+        "pslverr_strobe",
+        "apply",
+        "staged_write",
+        "apply_after_last_beat",
+        "apply_before_first_beat",
+        "counter_clear",
+        "drain",
+        "counter_balance",
+        "counter_hold",
+        "snapshot",
+        "snapshot_seq",
+        "snapshot_in_traffic",
+        "snapshot_increment_in_window",
+        "snapshot_clear",
+        "clear_in_traffic",
+        "counter_harvest",
+        "snapshot_reset_completed",
+        "snapshot_reset_performed",
+        "snapshot_reset_lost",
+        "apply_timed",
+        "apply_at_first_beat_minus_1",
+        "apply_at_first_beat",
+        "apply_at_first_beat_plus_1",
+        "apply_at_last_beat_minus_1",
+        "apply_at_last_beat",
+        "apply_at_last_beat_plus_1",
+        "snapshot_before_retire_edge",
+        "snapshot_at_retire_edge",
+        "snapshot_after_retire_edge",
+        "sequence_wrap"
+    };
+    foreach (names[i]) cover_declare(names[i]);
+
+    void'(read_tau_stim({case_dir, "/stim.txt"}));
+    void'(read_expect({case_dir, "/expect.txt"}, LIST));
+    $display("%s: case %s, %0d records, %0d expected events, seed %0d, pclk %0d ps", TopName,
+             case_dir, stim.size(), out_exp.size(), seed, pclk_ps);
+    check(case_particles == PARTICLES && case_list == LIST, $sformatf(
+          "the case is written for %0d particles and a list of %0d, the build has %0d and %0d",
+          case_particles,
+          case_list,
+          PARTICLES,
+          LIST
+          ));
+    replay_run();
+  end
+
+  // a null word in the lower half of a beat leaves the whole beat null, because taus and
+  // targets fill each half of the event from its first word
+  null_words_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && m_axis_tdata[15:0] == 0 |-> m_axis_tdata == '0)
+  else fail("a tau or target follows a null word in a beat, or a null word is not all zero");
+
+  reserved_bits_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid |-> m_axis_tdata[47:45] == 0 && m_axis_tdata[111:109] == 0)
+  else fail("bits 47:45 of an output word are not zero");
+
+endmodule
