@@ -13,8 +13,9 @@ limit=${TEST_TIMEOUT:-900}
 build_limit=${BUILD_TIMEOUT:-1800}
 known_file=${KNOWN_FAILURES:-dv/known_failures.txt}
 coverage=${COVERAGE:-0}
-# blocks whose tests run, lpw, pvf and jet; unit folders named pvf_* belong to pvf, jet_* to jet
-blocks=${TEST_BLOCKS:-lpw pvf jet}
+# blocks whose tests run, lpw, pvf, jet and tau; unit folders named pvf_* belong to pvf, jet_* to
+# jet, tau_* to tau
+blocks=${TEST_BLOCKS:-lpw pvf jet tau}
 
 case $sim in
   poppy | verilator) ;;
@@ -56,6 +57,7 @@ if [[ $scope == all || $scope == unit ]]; then
     block=lpw
     [[ $unit == pvf_* ]] && block=pvf
     [[ $unit == jet_* ]] && block=jet
+    [[ $unit == tau_* ]] && block=tau
     [[ " $blocks " == *" $block "* ]] || continue
     dut=lpw_$unit
     [[ -f dv/unit/$unit/dut ]] && dut=$(tr -d ' \n' <"dv/unit/$unit/dut")
@@ -76,6 +78,7 @@ top_lists=(
   "lpw dv/tb/tests.txt tb_top lpw_top -f rtl/lpw_sim.f -f dv/tb/tb.f"
   "pvf dv/pvf/tests.txt tb_pvf_top lpw_pvf_top -f rtl/lpw_pvf.f -f dv/pvf/tb.f"
   "jet dv/jet/tests.txt tb_jet_top lpw_jet_top -f rtl/lpw_jet.f -f dv/jet/tb.f"
+  "tau dv/tau/tests.txt tb_tau_top lpw_tau_top -f rtl/lpw_tau.f -f dv/tau/tb.f"
 )
 
 if [[ $scope == all || $scope == top ]]; then
@@ -101,7 +104,7 @@ if [[ $scope == all || $scope == top ]]; then
       lists=$base_lists
       plusargs="+case=dv/tests/cases/$case_name +seed=$seed"
       for word in ${rest:-}; do
-        if [[ $word =~ ^(lanes|tracks|bins|candidates|jets)=([0-9]+)$ ]]; then
+        if [[ $word =~ ^(lanes|tracks|bins|candidates|jets|particles|list)=([0-9]+)$ ]]; then
           key=$key.${BASH_REMATCH[1]}${BASH_REMATCH[2]}
           lists="$lists +define+TB_${BASH_REMATCH[1]^^}=${BASH_REMATCH[2]}"
         elif [[ $word == coverage=no ]]; then
