@@ -36,12 +36,14 @@ ci:
 ci-tools:
 	@echo $(CI_TOOLS)
 
-# modules that the companion blocks share
-SHARED_MODULES = $(addprefix rtl/,lpw_apb_bridge.sv lpw_apb_core.sv lpw_apb_port.sv lpw_counter.sv \
-  lpw_counter_bank.sv lpw_egress_bank.sv lpw_event_framer.sv lpw_ingest_front.sv lpw_rank_list.sv \
-  lpw_reset_sync.sv lpw_slot_claim.sv lpw_sort_list.sv lpw_staged_config.sv lpw_sync.sv)
-# shared modules that Lithophone-PUPPI does not use, kept out of its list
-COMPANION_MODULES = $(addprefix rtl/,lpw_ingest_front.sv lpw_rank_list.sv lpw_sort_list.sv)
+# modules and packages that the companion blocks share, each package ahead of its importers
+SHARED_MODULES = $(addprefix rtl/,lpw_apb_bridge.sv lpw_apb_core.sv lpw_apb_port.sv \
+  lpw_carry_save_pkg.sv lpw_counter.sv lpw_counter_bank.sv lpw_egress_bank.sv lpw_event_framer.sv \
+  lpw_ingest_front.sv lpw_rank_list.sv lpw_reset_sync.sv lpw_slot_claim.sv lpw_sort_list.sv \
+  lpw_staged_config.sv lpw_sync.sv)
+# shared files that Lithophone-PUPPI does not use, kept out of its list
+COMPANION_SHARED = $(addprefix rtl/,lpw_carry_save_pkg.sv lpw_ingest_front.sv lpw_rank_list.sv \
+  lpw_sort_list.sv)
 
 # packages first, the base package ahead of those that import it, and the top last
 PVF_FILES = $(sort $(wildcard rtl/lpw_pvf_*.sv))
@@ -54,8 +56,8 @@ JET_PACKAGES = rtl/lpw_jet_pkg.sv $(filter-out rtl/lpw_jet_pkg.sv,$(filter %_pkg
 JET_MODULES = $(SHARED_MODULES) \
   $(filter-out $(JET_PACKAGES) rtl/lpw_jet_top.sv,$(JET_FILES)) rtl/lpw_jet_top.sv
 RTL_PACKAGES = rtl/lpw_pkg.sv \
-  $(filter-out rtl/lpw_pkg.sv $(PVF_FILES) $(JET_FILES),$(sort $(wildcard rtl/lpw_*_pkg.sv)))
-RTL_MODULES = $(filter-out $(RTL_PACKAGES) $(PVF_FILES) $(JET_FILES) $(COMPANION_MODULES) rtl/lpw_top.sv,$(sort $(wildcard rtl/lpw_*.sv))) \
+  $(filter-out rtl/lpw_pkg.sv $(PVF_FILES) $(JET_FILES) $(COMPANION_SHARED),$(sort $(wildcard rtl/lpw_*_pkg.sv)))
+RTL_MODULES = $(filter-out $(RTL_PACKAGES) $(PVF_FILES) $(JET_FILES) $(COMPANION_SHARED) rtl/lpw_top.sv,$(sort $(wildcard rtl/lpw_*.sv))) \
   rtl/lpw_top.sv
 
 # every RTL and testbench file, checked against the formatter and rewritten by make format

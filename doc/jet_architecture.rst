@@ -107,9 +107,11 @@ accepted in cycle t passes four registers.
 The cut stage reduces the partial products of each 16 by 12 (eta) or 16 by 11
 (phi) multiply to two rows, five levels of 3:2 compressors deep, and no carry
 chain. The sign row holds the complement of pt and one more row completes the
-negation. The carry-propagate add is split over the two later stages, 14 bits
-in the product stage and the rest in the order stage. An assertion checks
-the finished products against pt x eta and pt x phi.
+negation. The rows and the tree come from the shared carry-save functions
+(``lpw_carry_save_pkg``), which the axis also uses. The carry-propagate add is
+split over the two later stages, 14 bits in the product stage and the rest in
+the order stage. An assertion checks the finished products against pt x eta
+and pt x phi.
 
 The order stage swaps the pair only when word 1 passed and either word 0 did
 not or word 1 has the higher pt. A tie therefore keeps the arrival order, and
@@ -362,15 +364,19 @@ index and ``jet_valid`` are registered and presented nine cycles after
      - The jet: eta, phi after one wrap step, pt saturated at 65535 with its
        flag, the count and the full-width pt.
 
-The moments are formed modulo 2^33. The arithmetic specification bounds them
-by 33 bits, so only the low 33 bits of E, F and the seed terms enter. No
-carry chain of the axis is longer than 17 bits, and the segment selects are
-registered apart from the segment sums so that synthesis keeps them apart. The reciprocal table is a
-constant table of 512 entries of 16 bits, built at elaboration by a function
-of the table's formula, and read in register 3. The offsets are held in 11
-bits (the specification keeps them within the cone, below 363 units), and an
-assertion checks that the shift in register 8 drops no significant bit. A
-null jet (``found`` clear) leaves as an all-zero ``jet_t``.
+The carry-save rows of registers 2, 3 and 6 are formed with the shared
+functions of ``lpw_carry_save_pkg`` (the 3:2 compressor, the tree of thirteen
+rows and the rows of a product with a signed coordinate), on 64-bit rows of
+which the axis keeps the low bits. The moments are formed modulo 2^33. The
+arithmetic specification bounds them by 33 bits, so only the low 33 bits of E,
+F and the seed terms enter. No carry chain of the axis is longer than 17 bits,
+and the segment selects are registered apart from the segment sums so that
+synthesis keeps them apart. The reciprocal table is a constant table of 512
+entries of 16 bits, built at elaboration by a function of the table's formula,
+and read in register 3. The offsets are held in 11 bits (the specification
+keeps them within the cone, below 363 units), and an assertion checks that the
+shift in register 8 drops no significant bit. A null jet (``found`` clear)
+leaves as an all-zero ``jet_t``.
 
 Rank
 ----

@@ -1,5 +1,6 @@
 module lpw_jet_axis
   import lpw_jet_pkg::*;
+  import lpw_carry_save_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -17,7 +18,6 @@ module lpw_jet_axis
   localparam int unsigned LeadWidth = $clog2(SumPtWidth);
   localparam int unsigned ShiftWidth = $clog2(SumPtWidth + RecipWidth);
   localparam int unsigned RoundShift = RecipWidth - 1;
-  localparam int unsigned TreeRows = 13;
   localparam int unsigned ProductWidth = MomentWidth + RecipWidth;
   localparam int unsigned MomentLowWidth = 17;
   localparam int unsigned MomentHighWidth = MomentWidth - MomentLowWidth;
@@ -40,66 +40,26 @@ module lpw_jet_axis
 
   localparam logic [RecipEntries-1:0][RecipWidth-1:0] RecipTable = recip_table();
 
-  typedef logic [1:0][ProductWidth-1:0] rows_t;
-  typedef logic [TreeRows-1:0][ProductWidth-1:0] tree_t;
+  typedef logic [1:0][ProductWidth-1:0] product_rows_t;
 
-  // three rows to two, bit by bit
-  function automatic rows_t compress(input logic [ProductWidth-1:0] a,
-                                     input logic [ProductWidth-1:0] b,
-                                     input logic [ProductWidth-1:0] c);
-    compress[0] = a ^ b ^ c;
-    compress[1] = ((a & b) | (a & c) | (b & c)) << 1;
-  endfunction
-
-  function automatic rows_t compress_four(input logic [3:0][ProductWidth-1:0] row);
+  function automatic rows_t compress_four(input row_t [3:0] row);
     rows_t upper;
     upper = compress(row[0], row[1], row[2]);
     compress_four = compress(upper[0], upper[1], row[3]);
   endfunction
 
-  // thirteen rows to two in five levels, unused rows zero
-  function automatic rows_t reduce(input tree_t row);
-    rows_t [3:0] first;
-    rows_t [2:0] second;
-    rows_t [1:0] third;
-    rows_t fourth;
-    for (int k = 0; k < 4; k++) begin
-      first[k] = compress(row[3*k], row[3*k+1], row[3*k+2]);
-    end
-    second[0] = compress(first[0][0], first[0][1], first[1][0]);
-    second[1] = compress(first[1][1], first[2][0], first[2][1]);
-    second[2] = compress(first[3][0], first[3][1], row[TreeRows-1]);
-    third[0] = compress(second[0][0], second[0][1], second[1][0]);
-    third[1] = compress(second[1][1], second[2][0], second[2][1]);
-    fourth = compress(third[0][0], third[0][1], third[1][0]);
-    reduce = compress(fourth[0], fourth[1], third[1][1]);
-  endfunction
-
   // Every product and sum of the moments stays as two carry-save rows until a stage adds them
   // with a carry chain of 17 bits or less. Multiplies and whole adds there became chains that
   // were the slowest paths of the block and moved by over 100 ps with changes elsewhere.
-  // The sign bit's row of the seed product is negative, so it holds the complement of S, and
-  // one more row adds the one that completes the negation.
-  function automatic rows_t seed_rows(input logic [SumPtWidth-1:0] sum,
-                                      input logic signed [EtaWidth-1:0] coordinate);
-    tree_t row;
-    for (int i = 0; i < EtaWidth - 1; i++) begin
-      row[i] = coordinate[i] ? ProductWidth'(sum) << i : '0;
-    end
-    row[EtaWidth-1] = coordinate[EtaWidth-1] ?
-        ProductWidth'($signed({1'b1, ~sum})) << (EtaWidth - 1) : '0;
-    row[EtaWidth] = ProductWidth'(coordinate[EtaWidth-1]) << (EtaWidth - 1);
-    seed_rows = reduce(row);
-  endfunction
-
-  function automatic rows_t recip_rows(input logic signed [MomentWidth-1:0] moment,
-                                       input logic [RecipWidth-1:0] recip);
-    logic [RecipWidth-1:0][ProductWidth-1:0] row;
-    logic [7:0][ProductWidth-1:0] half;
-    logic [3:0][ProductWidth-1:0] quarter;
+  function automatic product_rows_t recip_rows(input logic signed [MomentWidth-1:0] moment,
+                                               input logic [RecipWidth-1:0] recip);
+    row_t [RecipWidth-1:0] row;
+    row_t [7:0] half;
+    row_t [3:0] quarter;
+    rows_t sum;
 
     for (int i = 0; i < RecipWidth; i++) begin
-      row[i] = recip[i] ? ProductWidth'(moment) << i : '0;
+      row[i] = recip[i] ? RowWidth'(moment) << i : '0;
     end
 
     for (int k = 0; k < 4; k++) begin
@@ -108,7 +68,9 @@ module lpw_jet_axis
     for (int k = 0; k < 2; k++) begin
       quarter[2*k+1-:2] = compress_four(half[4*k+3-:4]);
     end
-    recip_rows = compress_four(quarter);
+    sum = compress_four(quarter);
+    recip_rows[0] = sum[0][ProductWidth-1:0];
+    recip_rows[1] = sum[1][ProductWidth-1:0];
   endfunction
 
   // The sum of the product rows is split in three segments whose sums, with and without a
@@ -122,7 +84,7 @@ module lpw_jet_axis
     logic [TopWidth-1:0] top_carry;
   } segments_t;
 
-  function automatic segments_t add_segments(input rows_t rows);
+  function automatic segments_t add_segments(input product_rows_t rows);
     logic [SegmentWidth-1:0] middle_a;
     logic [SegmentWidth-1:0] middle_b;
     logic [TopWidth-1:0] top_a;
@@ -232,8 +194,9 @@ module lpw_jet_axis
       round_shift_2 <= ShiftWidth'(lead) + ShiftWidth'(RoundShift);
       recip_index <= RecipIndexWidth'((info[1].pt << (LeadWidth'(SumPtWidth - 1) - lead)) >>
                                       (SumPtWidth - 1 - RecipIndexWidth));
-      eta_rows = seed_rows(info[1].pt, info[1].seed_eta);
-      phi_rows = seed_rows(info[1].pt, EtaWidth'(info[1].seed_phi));
+      eta_rows = coordinate_rows(MultiplicandWidth'(info[1].pt), info[1].seed_eta);
+      phi_rows =
+          coordinate_rows(MultiplicandWidth'(info[1].pt), CoordinateWidth'(info[1].seed_phi));
       seed_eta_rows[0] <= eta_rows[0][MomentWidth-1:0];
       seed_eta_rows[1] <= eta_rows[1][MomentWidth-1:0];
       seed_phi_rows[0] <= phi_rows[0][MomentWidth-1:0];
@@ -262,27 +225,27 @@ module lpw_jet_axis
       logic [MomentWidth-1:0] down_complement;
 
       eta_tree = '0;
-      eta_tree[0] = ProductWidth'(eta_sum_2);
-      eta_tree[1] = ProductWidth'(MomentWidth'(~seed_eta_rows[0]));
-      eta_tree[2] = ProductWidth'(MomentWidth'(~seed_eta_rows[1]));
-      eta_tree[3] = ProductWidth'(EtaCorrection);
+      eta_tree[0] = RowWidth'(eta_sum_2);
+      eta_tree[1] = RowWidth'(MomentWidth'(~seed_eta_rows[0]));
+      eta_tree[2] = RowWidth'(MomentWidth'(~seed_eta_rows[1]));
+      eta_tree[3] = RowWidth'(EtaCorrection);
 
       // 1440 (U - D) as U and the complement of D, each shifted by 10, 8, 7 and 5
       up = MomentWidth'(up_sum_2);
       down_complement = ~MomentWidth'(down_sum_2);
       phi_tree = '0;
-      phi_tree[0] = ProductWidth'(phi_sum_2);
-      phi_tree[1] = ProductWidth'(MomentWidth'(~seed_phi_rows[0]));
-      phi_tree[2] = ProductWidth'(MomentWidth'(~seed_phi_rows[1]));
-      phi_tree[3] = ProductWidth'(MomentWidth'(up << 10));
-      phi_tree[4] = ProductWidth'(MomentWidth'(up << 8));
-      phi_tree[5] = ProductWidth'(MomentWidth'(up << 7));
-      phi_tree[6] = ProductWidth'(MomentWidth'(up << 5));
-      phi_tree[7] = ProductWidth'(MomentWidth'(down_complement << 10));
-      phi_tree[8] = ProductWidth'(MomentWidth'(down_complement << 8));
-      phi_tree[9] = ProductWidth'(MomentWidth'(down_complement << 7));
-      phi_tree[10] = ProductWidth'(MomentWidth'(down_complement << 5));
-      phi_tree[11] = ProductWidth'(PhiCorrection);
+      phi_tree[0] = RowWidth'(phi_sum_2);
+      phi_tree[1] = RowWidth'(MomentWidth'(~seed_phi_rows[0]));
+      phi_tree[2] = RowWidth'(MomentWidth'(~seed_phi_rows[1]));
+      phi_tree[3] = RowWidth'(MomentWidth'(up << 10));
+      phi_tree[4] = RowWidth'(MomentWidth'(up << 8));
+      phi_tree[5] = RowWidth'(MomentWidth'(up << 7));
+      phi_tree[6] = RowWidth'(MomentWidth'(up << 5));
+      phi_tree[7] = RowWidth'(MomentWidth'(down_complement << 10));
+      phi_tree[8] = RowWidth'(MomentWidth'(down_complement << 8));
+      phi_tree[9] = RowWidth'(MomentWidth'(down_complement << 7));
+      phi_tree[10] = RowWidth'(MomentWidth'(down_complement << 5));
+      phi_tree[11] = RowWidth'(PhiCorrection);
 
       eta_rows = reduce(eta_tree);
       phi_rows = reduce(phi_tree);
@@ -340,8 +303,8 @@ module lpw_jet_axis
 
   // M R as two rows, then added in segments
   logic [ShiftWidth-1:0] round_shift_6;
-  rows_t eta_product_rows;
-  rows_t phi_product_rows;
+  product_rows_t eta_product_rows;
+  product_rows_t phi_product_rows;
 
   always_ff @(posedge clk) begin
     if (step[5]) begin

@@ -1,5 +1,6 @@
 module lpw_jet_ingest
   import lpw_jet_pkg::*;
+  import lpw_carry_save_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -23,12 +24,9 @@ module lpw_jet_ingest
   localparam int unsigned Buffers = 2;
   localparam int unsigned AgeWidth = 7;
   localparam int unsigned SwapDelay = TimeSwap - TimeClose;
-  localparam int unsigned ProductRows = EtaWidth + 1;
   localparam int unsigned LowWidth = 14;
   localparam int unsigned EtaHighWidth = PtEtaWidth - LowWidth;
   localparam int unsigned PhiHighWidth = PtPhiWidth - LowWidth;
-
-  typedef logic [1:0][PtEtaWidth-1:0] rows_t;
 
   // one word with pt*eta and pt*phi as two rows each, whose sum is the product
   typedef struct packed {
@@ -53,43 +51,6 @@ module lpw_jet_ingest
     logic [LowWidth:0] phi_low;
     logic [1:0][PhiHighWidth-1:0] phi_high;
   } split_t;
-
-  // three rows to two, bit by bit
-  function automatic rows_t compress(input logic [PtEtaWidth-1:0] a, input logic [PtEtaWidth-1:0] b,
-                                     input logic [PtEtaWidth-1:0] c);
-    compress[0] = a ^ b ^ c;
-    compress[1] = ((a & b) | (a & c) | (b & c)) << 1;
-  endfunction
-
-  // The product of pt and a signed coordinate leaves the cut stage as the two rows of a
-  // carry-save tree, five levels deep, because a multiply with its carry chain there left too
-  // little slack. The sign bit's row is negative, so it holds the complement of pt, and one
-  // more row adds the one that completes the negation.
-  function automatic rows_t product_rows(input logic [PtWidth-1:0] pt,
-                                         input logic signed [EtaWidth-1:0] coordinate);
-    logic [ProductRows-1:0][PtEtaWidth-1:0] row;
-    rows_t [3:0] first;
-    rows_t [2:0] second;
-    rows_t [1:0] third;
-    rows_t fourth;
-
-    for (int i = 0; i < EtaWidth - 1; i++) begin
-      row[i] = coordinate[i] ? PtEtaWidth'(pt) << i : '0;
-    end
-    row[EtaWidth-1] = coordinate[EtaWidth-1] ? PtEtaWidth'({1'b1, ~pt}) << (EtaWidth - 1) : '0;
-    row[EtaWidth]   = PtEtaWidth'(coordinate[EtaWidth-1]) << (EtaWidth - 1);
-
-    for (int k = 0; k < 4; k++) begin
-      first[k] = compress(row[3*k], row[3*k+1], row[3*k+2]);
-    end
-    second[0] = compress(first[0][0], first[0][1], first[1][0]);
-    second[1] = compress(first[1][1], first[2][0], first[2][1]);
-    second[2] = compress(first[3][0], first[3][1], row[EtaWidth]);
-    third[0] = compress(second[0][0], second[0][1], second[1][0]);
-    third[1] = compress(second[1][1], second[2][0], second[2][1]);
-    fourth = compress(third[0][0], third[0][1], third[1][0]);
-    product_rows = compress(fourth[0], fourth[1], third[1][1]);
-  endfunction
 
   logic accept;
   logic first_beat;
@@ -186,21 +147,27 @@ module lpw_jet_ingest
   assign event_start = first_beat;
   assign in_word = in_data;
 
-  // null words, the constituent cut and the product rows
+  // The products of pt and a signed coordinate leave the cut stage as the two rows of a
+  // carry-save tree, five levels deep, because a multiply with its carry chain there left too
+  // little slack.
   always_comb begin
     discard_next = '0;
 
     for (int w = 0; w < WordsPerBeat; w++) begin
+      rows_t eta_rows;
       rows_t phi_rows;
 
       present_next[w] = in_open && (in_word[w].pt != '0);
       pass_next[w] = present_next[w] && (in_word[w].pt >= meta_cfg[in_buffer].constituent_pt);
 
+      eta_rows = coordinate_rows(MultiplicandWidth'(in_word[w].pt), in_word[w].eta);
+      phi_rows =
+          coordinate_rows(MultiplicandWidth'(in_word[w].pt), CoordinateWidth'(in_word[w].phi));
       partial_next[w].pt = in_word[w].pt;
       partial_next[w].eta = in_word[w].eta;
       partial_next[w].phi = in_word[w].phi;
-      partial_next[w].eta_rows = product_rows(in_word[w].pt, in_word[w].eta);
-      phi_rows = product_rows(in_word[w].pt, EtaWidth'(in_word[w].phi));
+      partial_next[w].eta_rows[0] = eta_rows[0][PtEtaWidth-1:0];
+      partial_next[w].eta_rows[1] = eta_rows[1][PtEtaWidth-1:0];
       partial_next[w].phi_rows[0] = phi_rows[0][PtPhiWidth-1:0];
       partial_next[w].phi_rows[1] = phi_rows[1][PtPhiWidth-1:0];
 
