@@ -16,6 +16,9 @@ module tb_tau_resolve;
   localparam int CountsLatency = 4;
   // the last centre leaves the sums by cycle 163 and the claim reads the results in cycle 172
   localparam int ClaimDelay = TimeClaim - 163;
+  // idle cycles between an event's last centre and the next event's first at full rate, the
+  // first centres being one event slot apart
+  localparam int FullRateGap = SlotCycles - CentreCycles * Centres;
   localparam longint SumMax = (longint'(1) << SumPtWidth) - 1;
   localparam int Events = 1500;
   localparam int Watchdog = 1000000;
@@ -35,6 +38,7 @@ module tb_tau_resolve;
   logic [ListCountWidth-1:0] seeds_cleaned;
   logic [ListCountWidth-1:0] taus_isolated;
   logic [ListCountWidth-1:0] targets_isolated;
+  tau_t [List-1:0] ranked;
 
   lpw_tau_resolve #(
       .LIST(List)
@@ -53,6 +57,18 @@ module tb_tau_resolve;
       .seeds_cleaned(seeds_cleaned),
       .taus_isolated(taus_isolated),
       .targets_isolated(targets_isolated)
+  );
+
+  // the rank that the taus feed, read with the targets at the claim
+  lpw_tau_rank #(
+      .LIST(List)
+  ) rank (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tau_valid(tau_valid),
+      .tau_index(tau_index),
+      .tau(tau),
+      .ranked(ranked)
   );
 
   always #1 clk = ~clk;
@@ -74,6 +90,7 @@ module tb_tau_resolve;
   typedef struct {
     tau_t tau[MaxList];
     target_word_t target[MaxList];
+    tau_t ranked[MaxList];
     int taus;
     int cleaned;
     int taus_isolated;
@@ -164,6 +181,23 @@ module tb_tau_resolve;
         r.target[m].isolation_saturated = isolation > 65535;
         r.target[m].isolation = IsolationWidth'(saturate(isolation, 65535));
         if (r.target[m].isolated) r.targets_isolated++;
+      end
+    end
+    // taus by pt, highest first, equal pt in seed order
+    for (int i = 0; i < MaxList; i++) r.ranked[i] = '0;
+    begin
+      int filled;
+      filled = 0;
+      for (int k = 0; k < MaxList; k++) begin
+        int place;
+        if (!r.tau[k].found) continue;
+        place = filled;
+        while (place > 0 && r.ranked[place-1].pt_full < r.tau[k].pt_full) begin
+          r.ranked[place] = r.ranked[place-1];
+          place--;
+        end
+        r.ranked[place] = r.tau[k];
+        filled++;
       end
     end
     return r;
@@ -295,7 +329,7 @@ module tb_tau_resolve;
     int hit_percent;
     ev.cfg = random_cfg();
     ev.label = label;
-    ev.gap = chance(20) ? 0 : rand_range(1, 40);
+    ev.gap = chance(40) ? FullRateGap : rand_range(FullRateGap, 3 * FullRateGap);
     seed_mode = found_e'(pick(4));
     target_mode = found_e'(pick(4));
     seeds_filled = rand_range(0, List);
@@ -367,6 +401,19 @@ module tb_tau_resolve;
           targets_isolated,
           want.result.targets_isolated
           ));
+    for (int i = 0; i < List; i++) begin
+      check(ranked[i] == want.result.ranked[i], $sformatf(
+            "%s: rank %0d found %0b pt %0d word %h, expected found %0b pt %0d word %h",
+            want.label,
+            i,
+            ranked[i].found,
+            ranked[i].pt_full,
+            ranked[i].word,
+            want.result.ranked[i].found,
+            want.result.ranked[i].pt_full,
+            want.result.ranked[i].word
+            ));
+    end
     for (int m = 0; m < List; m++) begin
       check(targets[m] == want.result.target[m], $sformatf(
             "%s: target %0d word %h, expected %h", want.label, m, targets[m], want.result.target[m]
