@@ -1,5 +1,6 @@
 module lpw_tau_resolve
   import lpw_tau_pkg::*;
+  import lpw_carry_save_pkg::*;
 #(
     parameter int unsigned LIST = MaxList
 ) (
@@ -28,55 +29,41 @@ module lpw_tau_resolve
 
   // the isolation sum f p + ~(256 a) + 1, whose bit 31 is set exactly when 256 a <= f p
   localparam int unsigned ScaleWidth = 8;
-  localparam int unsigned RowWidth = SumPtWidth + ScaleWidth + 1;
-  localparam int unsigned SignBit = RowWidth - 1;
-  localparam int unsigned Rows = FractionWidth + 1;
+  localparam int unsigned SignBit = SumPtWidth + ScaleWidth;
   localparam logic [CentreIndexWidth-1:0] LastCentre = CentreIndexWidth'(Centres - 1);
   localparam logic [PtWidth-1:0] PtMax = '1;
   localparam logic [IsolationWidth-1:0] IsolationMax = '1;
   localparam logic [ProngWidth-1:0] ProngMax = '1;
 
-  typedef logic [RowWidth-1:0] row_t;
-  typedef row_t [1:0] rows_t;
+  typedef logic [1:0][SignBit:0] sum_rows_t;
 
-  // three rows to two, bit by bit
-  function automatic rows_t compress(input row_t a, input row_t b, input row_t c);
-    compress[0] = a ^ b ^ c;
-    compress[1] = ((a & b) | (a & c) | (b & c)) << 1;
-  endfunction
-
-  // The fraction's eight rows of the pt and the complement of the scaled annulus, nine rows to
-  // two in four levels. The rows stay in carry-save form, because synthesis built the product
-  // and the compare as carry chains that did not fit one cycle.
-  function automatic rows_t isolation_rows(input logic [FractionWidth-1:0] fraction,
-                                           input logic [SumPtWidth-1:0] pt,
-                                           input logic [SumPtWidth-1:0] annulus);
-    row_t [Rows-1:0] row;
-    rows_t [2:0] first;
-    rows_t [1:0] second;
-    rows_t third;
+  // The fraction's eight rows of the pt and the complement of the scaled annulus, reduced to two
+  // rows. They stay in carry-save form, because synthesis built the product and the compare as
+  // carry chains that did not fit one cycle.
+  function automatic sum_rows_t isolation_rows(input logic [FractionWidth-1:0] fraction,
+                                               input logic [SumPtWidth-1:0] pt,
+                                               input logic [SumPtWidth-1:0] annulus);
+    tree_t row;
+    rows_t rows;
+    row = '0;
     for (int i = 0; i < FractionWidth; i++) begin
       row[i] = fraction[i] ? RowWidth'(pt) << i : '0;
     end
-    row[FractionWidth] = {1'b0, ~annulus, {ScaleWidth{1'b1}}};
-    for (int k = 0; k < 3; k++) begin
-      first[k] = compress(row[3*k], row[3*k+1], row[3*k+2]);
-    end
-    second[0] = compress(first[0][0], first[0][1], first[1][0]);
-    second[1] = compress(first[1][1], first[2][0], first[2][1]);
-    third = compress(second[0][0], second[0][1], second[1][0]);
-    isolation_rows = compress(third[0], third[1], second[1][1]);
+    row[FractionWidth] = RowWidth'({~annulus, {ScaleWidth{1'b1}}});
+    rows = reduce(row);
+    isolation_rows[0] = rows[0][SignBit:0];
+    isolation_rows[1] = rows[1][SignBit:0];
   endfunction
 
-  // carry into the top bit of the two rows plus one, as a tree of generate and propagate pairs
-  function automatic logic sign_carry(input rows_t rows);
+  // carry into the sign bit of the two rows plus one, as a tree of generate and propagate pairs
+  function automatic logic sign_carry(input sum_rows_t rows);
     logic [SignBit:0] generate_bits;
     logic [SignBit:0] propagate_bits;
     generate_bits = {1'b0, rows[0][SignBit-1:0] & rows[1][SignBit-1:0]};
     propagate_bits = {1'b1, rows[0][SignBit-1:0] | rows[1][SignBit-1:0]};
     generate_bits[0] = propagate_bits[0];
-    for (int level = 1; level <= $clog2(RowWidth); level++) begin
-      for (int i = 0; i < (RowWidth >> level); i++) begin
+    for (int level = 1; level <= $clog2(SignBit + 1); level++) begin
+      for (int i = 0; i < ((SignBit + 1) >> level); i++) begin
         generate_bits[i]  = generate_bits[2*i+1] | (propagate_bits[2*i+1] & generate_bits[2*i]);
         propagate_bits[i] = propagate_bits[2*i+1] & propagate_bits[2*i];
       end
@@ -161,8 +148,8 @@ module lpw_tau_resolve
   end
 
   // stage 2, the isolation rows
-  logic  product_valid;
-  rows_t product_rows;
+  logic product_valid;
+  sum_rows_t product_rows;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -300,8 +287,8 @@ module lpw_tau_resolve
   initial begin
     assert (LIST >= 4 && LIST <= MaxList && LIST % 2 == 0)
     else $fatal(1, "lpw_tau_resolve: LIST must be an even number from 4 to %0d", MaxList);
-    assert (RowWidth == 2 ** $clog2(RowWidth) && FractionWidth == 8)
-    else $fatal(1, "lpw_tau_resolve: the isolation rows must be a power of two wide, from 8 rows");
+    assert (SignBit + 1 == 2 ** $clog2(SignBit + 1) && FractionWidth < TreeRows)
+    else $fatal(1, "lpw_tau_resolve: the isolation sum must be a power of two wide, from one tree");
   end
 
   // centres two cycles apart, all 32 of every event in order
