@@ -41,14 +41,14 @@ PVF_UNITS = [
 ]
 
 # the jet finder's units; the framer, counter and APB bridge stay with the released blocks' draws,
-# and the slot claim and staged configuration, which no released draw takes, join egress and control
+# and the shared modules that no released draw takes join the unit that uses them
 JET_UNITS = [
-    ("ingest", ["lpw_jet_ingest*.sv"], "dv/jet/jet_mixed_random"),
-    ("sorter", ["lpw_jet_sorter*.sv"], "jet_sorter"),
+    ("ingest", ["lpw_jet_ingest*.sv", "lpw_ingest_front.sv"], "dv/jet/jet_mixed_random"),
+    ("sorter", ["lpw_jet_sorter*.sv", "lpw_sort_list.sv"], "jet_sorter"),
     ("cluster", ["lpw_jet_cluster*.sv"], "jet_cluster"),
     ("sums", ["lpw_jet_sums*.sv"], "jet_cluster"),
     ("axis", ["lpw_jet_axis*.sv"], "jet_axis"),
-    ("rank", ["lpw_jet_rank*.sv"], "dv/jet/jet_equal_pt"),
+    ("rank", ["lpw_jet_rank*.sv", "lpw_rank_list.sv"], "dv/jet/jet_equal_pt"),
     ("egress", ["lpw_jet_egress*.sv", "lpw_slot_claim.sv"], "dv/jet/jet_snapshot"),
     ("control", ["lpw_jet_control*.sv", "lpw_jet_regfile*.sv", "lpw_jet_counters*.sv",
                  "lpw_staged_config.sv"], "dv/jet/jet_regs"),
