@@ -49,6 +49,7 @@ package tb_tau_pkg;
     bit particles_flag;
     bit seeds_flag;
     bit targets_flag;
+    int kept;
     int first_word;
     bit have_counts;
     int particles_in;
@@ -190,7 +191,9 @@ package tb_tau_pkg;
     int targets_isolated;
     logic [63:0] tau_words[MaxList];
     longint tau_sums[MaxList];
+    longint tau_isolations[MaxList];
     logic [63:0] target_words[MaxList];
+    longint target_isolations[MaxList];
   } reference_t;
 
   `include "tb_counter_timeline.svh"
@@ -203,7 +206,8 @@ package tb_tau_pkg;
     out_rec_t out;
   } variant_t;
 
-  // case contents; each event has LIST tau words and then LIST target words
+  // case contents; each event has LIST tau words and then LIST target words, each word with
+  // its full-width pt (zero for a target) and isolation
   int case_particles;
   int case_list;
   cfg_t event_cfg[int];
@@ -211,6 +215,7 @@ package tb_tau_pkg;
   out_rec_t out_exp[int];
   logic [63:0] out_words_exp[$];
   longint out_sums_exp[$];
+  longint out_isolations_exp[$];
   int discard_exp[int];
   variant_t variants[$];
   int variant_wait[int];
@@ -332,6 +337,7 @@ package tb_tau_pkg;
     int targets[$];
     int tau_seeds[$];
     longint tau_full[$];
+    longint tau_isolation[$];
     logic [63:0] tau_words[$];
     int order[$];
     particle_t particle;
@@ -349,7 +355,9 @@ package tb_tau_pkg;
     foreach (result.tau_words[j]) begin
       result.tau_words[j] = '0;
       result.tau_sums[j] = 0;
+      result.tau_isolations[j] = 0;
       result.target_words[j] = '0;
+      result.target_isolations[j] = 0;
     end
 
     // cut and store in arrival order
@@ -422,6 +430,7 @@ package tb_tau_pkg;
       result.taus_isolated += int'(isolated);
       tau_seeds.push_back(seeds[k]);
       tau_full.push_back(inner_pt);
+      tau_isolation.push_back(annulus_pt);
       tau_words.push_back({
                           16'(annulus_pt > PtLimit ? PtLimit : annulus_pt),
                           3'b000,
@@ -445,7 +454,8 @@ package tb_tau_pkg;
     end
     foreach (order[r]) begin
       result.tau_words[r] = tau_words[order[r]];
-      result.tau_sums[r]  = tau_full[order[r]];
+      result.tau_sums[r] = tau_full[order[r]];
+      result.tau_isolations[r] = tau_isolation[order[r]];
     end
 
     // isolation of each target by its group's cones
@@ -464,6 +474,7 @@ package tb_tau_pkg;
       if (annulus_pt > PtLimit) cover_hit("target_isolation_saturated");
       if (centre.bits[42]) cover_hit("target_pv");
       result.targets_isolated += int'(isolated);
+      result.target_isolations[m] = annulus_pt;
       result.target_words[m] = {
         16'(annulus_pt > PtLimit ? PtLimit : annulus_pt),
         3'b000,
@@ -560,8 +571,8 @@ package tb_tau_pkg;
     end
   endfunction
 
-  // T records (taus) and then G records (targets) belong to the O record before them, and so
-  // does the C record after them; a Y record belongs to the group after it
+  // LIST T records (taus), LIST G records (targets) and a C record belong to the O record
+  // before them, and a Y record to the group after it
   function automatic bit read_expect(string path, int list);
     string line;
     string token;
@@ -578,6 +589,7 @@ package tb_tau_pkg;
     int number[13];
     logic [63:0] word;
     longint sum;
+    longint isolation;
     out_rec_t out;
     bit have_group;
     bit is_variant;
@@ -619,15 +631,16 @@ package tb_tau_pkg;
         "O": begin
           items = $sscanf(
               line,
-              "%s %d %d %d %d %d %d",
+              "%s %d %d %d %d %d %d %d",
               token,
               number[0],
               number[1],
               number[2],
               number[3],
               number[4],
-              number[5]
-          ) - 6;
+              number[5],
+              number[6]
+          ) - 7;
           if (items == 1) begin
             out = '{default: 0};
             out.event_index = number[0] + shifts[k];
@@ -637,6 +650,7 @@ package tb_tau_pkg;
             out.particles_flag = number[3] != 0;
             out.seeds_flag = number[4] != 0;
             out.targets_flag = number[5] != 0;
+            out.kept = number[6];
             out.first_word = out_words_exp.size();
             taus_left = list;
             targets_left = list;
@@ -648,22 +662,23 @@ package tb_tau_pkg;
           end
         end
         "T": begin
-          items = $sscanf(line, "%s %h %d", token, word, sum) - 2;
+          items = $sscanf(line, "%s %h %d %d", token, word, sum, isolation) - 3;
           if (items == 1 && have_group && taus_left > 0) begin
             out_words_exp.push_back(word);
             out_sums_exp.push_back(sum);
+            out_isolations_exp.push_back(isolation);
             taus_left--;
           end else begin
             items = 0;
           end
         end
         "G": begin
-          items = $sscanf(line, "%s %h", token, word);
-          if (items == 2 && have_group && taus_left == 0 && targets_left > 0) begin
+          items = $sscanf(line, "%s %h %d", token, word, isolation) - 2;
+          if (items == 1 && have_group && taus_left == 0 && targets_left > 0) begin
             out_words_exp.push_back(word);
             out_sums_exp.push_back(0);
+            out_isolations_exp.push_back(isolation);
             targets_left--;
-            items = 1;
           end else begin
             items = 0;
           end

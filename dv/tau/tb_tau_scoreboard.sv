@@ -75,6 +75,7 @@ module tb_tau_scoreboard
     int differ;
     logic [63:0] own_word;
     longint own_sum;
+    longint own_isolation;
     where = $sformatf("event %0d (seq %0d)", events[seq].event_index, seq);
     check(exp.epoch == epoch_now && exp.seq == (seq & 16'hFFFF), $sformatf(
           "%s: the case gives seq %0d of epoch %0d, the testbench counts %0d of epoch %0d",
@@ -89,7 +90,8 @@ module tb_tau_scoreboard
     check(
         exp.particles_in == events[seq].words && exp.overlong == events[seq].overlong &&
             exp.below_cut == own.below_cut && exp.truncated == own.truncated &&
-            exp.stored == own.stored && exp.particles_flag == (own.truncated > 0) &&
+            exp.stored == own.stored && exp.kept == own.stored &&
+            exp.particles_flag == (own.truncated > 0) &&
             exp.seeds_in == own.seeds_in && exp.seeds_truncated == own.seeds_truncated &&
             exp.seeds_flag == (own.seeds_truncated > 0) && exp.taus == own.taus &&
             exp.seeds_cleaned == own.seeds_cleaned && exp.taus_isolated == own.taus_isolated &&
@@ -134,24 +136,26 @@ module tb_tau_scoreboard
     differ = -1;
     for (int w = 0; w < 2 * LIST && differ < 0; w++) begin
       own_word = w < LIST ? own.tau_words[w] : own.target_words[w-LIST];
-      own_sum  = w < LIST ? own.tau_sums[w] : 0;
-      if (out_words_exp[exp.first_word+w] != own_word || out_sums_exp[exp.first_word+w] != own_sum)
+      own_sum = w < LIST ? own.tau_sums[w] : 0;
+      own_isolation = w < LIST ? own.tau_isolations[w] : own.target_isolations[w-LIST];
+      if (out_words_exp[exp.first_word+w] != own_word || out_sums_exp[exp.first_word+w] != own_sum ||
+          out_isolations_exp[exp.first_word+w] != own_isolation)
         differ = w;
     end
-    if (differ >= 0) begin
-      own_word = differ < LIST ? own.tau_words[differ] : own.target_words[differ-LIST];
-      own_sum  = differ < LIST ? own.tau_sums[differ] : 0;
-    end
-    check(differ < 0, $sformatf(
-          "%s: the case gives %s %0d as %016h (pt %0d), the testbench computes %016h (pt %0d)",
-          where,
-          differ < LIST ? "tau" : "target",
-          differ < LIST ? differ : differ - LIST,
-          differ >= 0 ? out_words_exp[exp.first_word+differ] : '0,
-          differ >= 0 ? out_sums_exp[exp.first_word+differ] : 0,
-          differ >= 0 ? own_word : '0,
-          differ >= 0 ? own_sum : 0
-          ));
+    if (differ >= 0)
+      fail($sformatf(
+           "%s: the case gives %s %0d as %016h (pt %0d isolation %0d), the testbench computes %016h (%0d %0d)",
+           where,
+           differ < LIST ? "tau" : "target",
+           differ < LIST ? differ : differ - LIST,
+           out_words_exp[exp.first_word+differ],
+           out_sums_exp[exp.first_word+differ],
+           out_isolations_exp[exp.first_word+differ],
+           own_word,
+           own_sum,
+           own_isolation
+           ));
+    else pass();
     if (events[seq].words == 0) cover_hit("event_empty");
     if (own.stored == PARTICLES) cover_hit("event_full");
     if (own.taus == 0) cover_hit("event_no_tau");
