@@ -23,6 +23,7 @@ module lpw_tau_regfile
 );
 
   localparam int unsigned TargetGroupWidth = $clog2(TargetKinds);
+  localparam int unsigned CounterWindow = 2 ** CounterSlotWidth;
   localparam int unsigned TargetFieldWidth = $clog2(TargetGroupBytes);
   localparam logic [AddrWidth-1:0] AddrTargetLast =
       AddrTargetBase + AddrWidth'(TargetKinds * TargetGroupBytes) - AddrWidth'(4);
@@ -46,6 +47,7 @@ module lpw_tau_regfile
   logic aligned;
   logic in_counter;
   logic [CounterSlotWidth-1:0] counter_slot;
+  logic [CounterWindow-1:0][CountValueWidth-1:0] counter_window;
   logic [TargetFieldWidth+TargetGroupWidth-1:0] target_offset;
   logic [TargetGroupWidth-1:0] target_group;
   logic [AddrWidth-1:0] target_field;
@@ -77,6 +79,9 @@ module lpw_tau_regfile
   assign in_counter = (reg_addr[AddrWidth-1:CounterSlotWidth+2] ==
                        AddrCounterBase[AddrWidth-1:CounterSlotWidth+2]) &&
       (counter_slot < CounterSlotWidth'(CounterSlots));
+
+  // the unlisted slots past the bank read zero, so that no read passes its end
+  assign counter_window = (CounterWindow * CountValueWidth)'(counter_value);
 
   assign target_offset = reg_addr[TargetFieldWidth+TargetGroupWidth-1:0] -
       AddrTargetBase[TargetFieldWidth+TargetGroupWidth-1:0];
@@ -206,7 +211,7 @@ module lpw_tau_regfile
         end
       end
     end else if (in_counter) begin
-      read_data = counter_value[counter_slot];
+      read_data = counter_window[counter_slot];
     end
   end
 
