@@ -246,10 +246,11 @@ decides isolation by the ratio ``I / S`` against ``tau_fraction / 256`` for a
 tau and ``I_m / pt_m`` against ``fraction_g / 256`` for a target.
 
 The target is that every field of every tau word and every target word is
-exact against the float64 answer. The sums are integers below 2^23, which
-float64 adds without rounding. The fraction over 256 is exact in float64 and
-below 1. A ratio that is not equal to it differs from it by at least
-1 / (256 d), with ``d`` the divisor (``S`` or ``pt_m``), which is above 2^-31
-and far above the rounding of a float64 quotient near 1, so the rounded ratio
-lies on the same side and decides every isolation as the integer compare
+exact against the float64 answer. Every pt is a multiple of 0.25 GeV below
+2^14 GeV, so the sums are exact in float64, whether they are formed in units
+or in GeV. The fraction over 256 is exact in float64 and below 1. A ratio that
+is not equal to it differs from it by at least 1 / (256 d), with ``d`` the
+divisor (``S`` or ``pt_m``) in 0.25 GeV units, which is above 2^-31 and far
+above the rounding of a float64 quotient near 1. The rounded ratio therefore
+lies on the same side, and it decides every isolation as the integer compare
 does.
