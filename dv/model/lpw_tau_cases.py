@@ -679,48 +679,6 @@ def case_overlong(case):
     case.event(physics_words(case, 60))
 
 
-# back-to-back events with a radius applied between them: the first ends late and its
-# successor starts at cycle 86 with the new radius
-RADIUS_STEPS = ({"tau_inner": radius_of(0.05), "tau_outer": radius_of(0.3),
-                 "muon_outer": radius_of(0.2)},
-                {"tau_inner": radius_of(0.15), "tau_outer": radius_of(0.5),
-                 "electron_inner": 0, "muon_outer": radius_of(0.6)},
-                {"tau_inner": 525, "tau_outer": 8404, "muon_outer": 8404, "electron_inner": 47})
-
-
-def radius_words(case, count):
-    rng = case.rng
-    words = []
-    for eta, phi in cluster_centres(4):
-        words.append(word(rng, int(rng.integers(80, 400)), eta, phi))
-        words.append(word(rng, int(rng.integers(40, 200)), eta + 15, phi + 30, MUON, 1))
-        words.append(word(rng, int(rng.integers(40, 200)), eta - 30, phi + 10, ELECTRON))
-    while len(words) < count:
-        eta, phi = cluster_centres(4)[len(words) % 4]
-        words += soft_cloud(rng, 1, eta, phi, 130)
-    return words[:count]
-
-
-def case_radius_apply(case):
-    rng = case.rng
-    for n in range(9):
-        step = RADIUS_STEPS[n % len(RADIUS_STEPS)]
-        case.stage(**step)
-        case.comment("radius change taken by the event back to back with a late last beat")
-        words = radius_words(case, 2 * 60)
-        beats = ev.pack(words)
-        tail = int(rng.integers(0, 25))
-        beats[-1] = (beats[-1][0] + tail, 1, beats[-1][2])
-        case.event(beats, beats=True)
-        line = case.apply_at(int(rng.integers(10, 40)))
-        case.event_taking(line, radius_words(case, 40))
-    case.comment("the same with the apply between two short events")
-    for n in range(3):
-        case.event(radius_words(case, 24))
-        case.configure(**RADIUS_STEPS[n])
-        case.event(radius_words(case, 24), idle=0)
-
-
 def case_cfg_last_beat(case):
     changes = [{"tau_inner": 47}, {"seed_pt": 200}, {"particle_pt": 12},
                {"tau_outer": radius_of(1.0), "seed_pt": 8}, {"particle_pt": 0, "seed_pt": 1},
@@ -998,6 +956,50 @@ def timing_particles(case, count):
                   int(rng.integers(-100, 100)), int(rng.choice([1, 1, 3, 4, 5])))
              for _ in range(count - 1)]
     return words + [word(rng, 30, 0, 0, MUON)]
+
+
+# back-to-back events with a radius applied between them: the first ends late and its
+# successor starts at cycle 86 with the new radius
+RADIUS_STEPS = ({"tau_inner": radius_of(0.05), "tau_outer": radius_of(0.3),
+                 "muon_outer": radius_of(0.2)},
+                {"tau_inner": radius_of(0.15), "tau_outer": radius_of(0.5),
+                 "electron_inner": 0, "muon_outer": radius_of(0.6)},
+                {"tau_inner": 525, "tau_outer": 8404, "muon_outer": 8404, "electron_inner": 47})
+
+
+def radius_words(case, count):
+    rng = case.rng
+    words = []
+    for eta, phi in cluster_centres(4):
+        words.append(word(rng, int(rng.integers(80, 400)), eta, phi))
+        words.append(word(rng, int(rng.integers(40, 200)), eta + 15, phi + 30, MUON, 1))
+        words.append(word(rng, int(rng.integers(40, 200)), eta - 30, phi + 10, ELECTRON))
+    while len(words) < count:
+        eta, phi = cluster_centres(4)[len(words) % 4]
+        words += soft_cloud(rng, 1, eta, phi, 130)
+    return words[:count]
+
+
+def case_radius_apply(case):
+    rng = case.rng
+    # the replay finds the write's perform delay from these before it meets the applies below
+    first_beat_sweep(case, timing_particles, TIMING_CHANGES)
+    for n in range(9):
+        step = RADIUS_STEPS[n % len(RADIUS_STEPS)]
+        case.stage(**step)
+        case.comment("radius change taken by the event back to back with a late last beat")
+        words = radius_words(case, 2 * 60)
+        beats = ev.pack(words)
+        tail = int(rng.integers(0, 25))
+        beats[-1] = (beats[-1][0] + tail, 1, beats[-1][2])
+        case.event(beats, beats=True)
+        line = case.apply_at(int(rng.integers(10, 40)))
+        case.event_taking(line, radius_words(case, 40))
+    case.comment("the same with the apply between two short events")
+    for n in range(3):
+        case.event(radius_words(case, 24))
+        case.configure(**RADIUS_STEPS[n])
+        case.event(radius_words(case, 24), idle=0)
 
 
 def case_apply_timing(case):

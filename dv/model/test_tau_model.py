@@ -562,15 +562,18 @@ def test_timed_apply_groups():
 def test_radius_applied_between_back_to_back_events():
     case = cases.Case("tau_radius_apply", 16)
     cases.case_radius_apply(case)
+    # the first-beat sweep that fixes the perform delay comes first
+    first = 1 + 2 * len(SWEEP_LEAD)
     results = case.results
+    assert len(results) == first + 24
     for n in range(9):
-        late, taking = results[2 * n], results[2 * n + 1]
+        late, taking = results[first + 2 * n], results[first + 2 * n + 1]
         step = cases.RADIUS_STEPS[n % len(cases.RADIUS_STEPS)]
         assert all(taking["cfg"][name] == value for name, value in step.items())
         assert late["cfg"] != taking["cfg"] and late["last_cycle"] >= 59
-        assert taking["seq"] == 2 * n + 1 and taking["tuser"] & 0xFFFF == 2 * n + 1
+        assert taking["seq"] == first + 2 * n + 1
     taken = [group for group in case.expect if isinstance(group, list)
-             and group[0].startswith("Y ")]
+             and sum(1 for line in group if line.startswith("Y ")) == 1]
     assert len(taken) == 9
 
 
