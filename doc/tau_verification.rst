@@ -284,12 +284,13 @@ but ``tau_reduced`` is written for 128 particles and a list of 16.
      - ``tlast`` at cycle 85 and at 86, seeds and targets in discarded beats,
        a full window without ``tlast``, and long discards.
    * - ``tau_radius_apply``
-     - 24
+     - 47
      - Finding TI-1: nine pairs of events, the first with its last beat at
        cycle 59 to 83, the second back to back at cycle 86 and taking radius
        changes of the tau and target cones from a timed apply placed 10 to 39
        cycles into the first, then three changes applied between short
-       events.
+       events. The first-beat applies of ``tau_apply_timing`` come first,
+       so that the replay knows the write's perform delay.
    * - ``tau_apply_timing``
      - 45
      - Timed applies whose setup phase starts 11 cycles to 1 cycle before an
