@@ -349,11 +349,398 @@ but ``tau_reduced`` is written for 128 particles and a list of 16.
 Testbench
 ---------
 
+The testbench shares the stimulus reader, the upstream link, the consumer and
+the APB host's record flow with the other blocks. Included files hold the
+counter timeline, the reader of repeated ``expect.txt`` blocks, the event flow
+of the scoreboard (input rules, claims, drops, retires and the output
+compare) and the replay top (clocks, the claim-edge consumer, the end-of-test
+checks and the port assertions), written so that any block with a fixed
+number of output beats an event can use them. The tau and isolation engine
+adds its own package, APB host and scoreboard.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - component
+     - function
+   * - clocks and resets
+     - ``clk`` at 575 MHz (1.739 ns). ``pclk`` asynchronous, 2.3 ns unless
+       ``+pclk_ps`` sets it, with a random phase. A power-on reset of both
+       domains, a read of ``ID`` from the first ``pclk`` cycle after it, and a
+       write to ``TAU_OUTER`` with ``pstrb`` of 0111 that must be refused and
+       leave the register at 8404.
+   * - upstream link (``tb_upstream``)
+     - Replays the ``E`` and ``B`` records with their idle cycles and holds
+       each beat until ``s_axis_tready``. It resets with the core.
+   * - APB host (``tb_tau_apb_host``)
+     - Performs the ``W``, ``R`` and ``K`` records in order, with 0 to 3 idle
+       ``pclk`` cycles between accesses and random ``pprot``, and checks
+       ``pslverr`` and ``prdata``. A refused read must return zero. Every
+       access must complete within 2,000 ``pclk`` cycles. The read in flight
+       at a reset is a read of ``TAU_OUTER``, and a ``K`` record reads the 22
+       counter registers and ``SNAPSHOT_SEQ``.
+   * - consumer (``tb_consumer``)
+     - Drives ``m_axis_tready`` from ``+ready``: ``always``, ``random:P``
+       (ready in P percent of cycles) or ``stall:T:L`` (low for L cycles in
+       every T). With ``+claim_edge`` the top holds the ready low while both
+       buffer slots are claimed, and lets the older event's last beat be taken
+       exactly at the next claim edge or one cycle after it, in turn.
+   * - scoreboard (``tb_tau_scoreboard``)
+     - Input rules, the testbench's own taus and targets of every event, drop
+       prediction, output comparison, latency and rate.
+   * - end of test
+     - Takes a counter snapshot, reads every counter register, prints the
+       latency, rate and cover counts, and exits through ``$fatal`` if any
+       check failed. A watchdog (``+timeout``, 2,000,000 cycles) fails a test
+       that hangs, and so does a drain that has not emptied the block after
+       200,000 cycles.
+
+The records are replayed by the replay rules of the jet finder verification
+plan, with tau words in place of jet words: an event waits for every earlier
+APB record and an APB record for every earlier beat, resets meet an access in
+flight, ``K`` records start a given number of ``clk`` cycles after the first
+beat of the event before them, and ``APPLY_EVENT`` chooses the ``Y`` group of
+an event that a timed apply can reach. The testbench keeps every counter
+increment at its ``clk`` edge: the ``C`` counts of an event at its retire
+edge (173 cycles after its cycle 0), with its taus and kept targets moved to
+the dropped counters when it predicted the drop, and the ``A`` counts 3
+cycles after the edge at which the beat is accepted.
+
+Own taus and targets
+~~~~~~~~~~~~~~~~~~~~
+
+At each event's claim the scoreboard computes the event itself from the
+particles that it saw accepted in the event's window and the configuration
+that the event meets, which follows from the writes and applies that the model
+accepted. The computation follows the arithmetic specification step by step:
+the cut, the store in arrival order and truncation at ``PARTICLES``, the seed
+and target candidates and the stable order of each list by pt, truncation at
+``LIST``, cleaning in seed order, the cone sums on the integer ``dr2`` with the
+wrapped phi difference, prongs, isolation compares and saturation, the tau
+rank by full-width pt, and the target words. It gives every count of the
+``O`` and ``C`` records and every ``T`` and ``G`` record, with their
+full-width pt and isolation, and each must equal the case's record. An event
+that a timed apply reached too late is computed with the configuration from
+before the apply. Most cover points of the arithmetic are counted here.
+
+The scoreboard also checks two rules on the beats as the block sends them,
+without the case: the tau pt does not rise from one tau to the next, and every
+nonzero target word carries bits 42:0 of a particle of its own event.
+
 Checkers
 --------
 
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - checker
+     - rule
+   * - input pacing
+     - ``s_axis_tready`` is high outside reset except while a first beat
+       waits fewer than 86 cycles after the previous event's cycle 0. A held
+       first beat is taken at exactly cycle 86. ``s_axis_tready`` must rise
+       within 16 cycles of the core reset's release.
+   * - input order
+     - Every accepted beat equals the next beat of the stimulus, and a beat
+       that opens an event in the block opens one in the stimulus. A beat
+       after cycle 85 of an event without ``tlast`` is discarded, and its
+       particle count must match the case's ``A`` record.
+   * - records
+     - The ``O``, ``T``, ``G`` and ``C`` records of each event equal the
+       testbench's own taus and targets of the particles it saw accepted, and
+       the particle count equals the non-null words accepted in the window.
+   * - drop prediction
+     - At cycle 172 of every event the testbench counts the claimed slots. A
+       slot is freed by the handshake of its event's last beat in the same or
+       an earlier cycle. With two claimed, the event must be missing from the
+       output, and its counts move to ``EVENTS_DROPPED``, ``TAUS_DROPPED`` and
+       ``TARGETS_DROPPED``. With the consumer always ready, no event may be
+       dropped.
+   * - output compare
+     - Every beat of every kept event, in sequence order: ``tdata``,
+       ``tlast`` and the 20 bits of ``m_axis_tuser``, and ``LIST`` beats an
+       event.
+   * - output rules
+     - Tau pt never rises within an event, a target word is a particle of its
+       event, a beat whose lower word is null is all zero, and bits 47:45 of
+       every word are zero.
+   * - output stream
+     - A beat is held with its data until taken, a taken beat that is not
+       the last is followed by the next in the next cycle with the same
+       ``m_axis_tuser``, and nothing is unknown while valid.
+       ``m_axis_tvalid`` and ``s_axis_tready`` are low in core reset.
+   * - latency
+     - The first beat is presented at exactly cycle 174 of its event, or in
+       the cycle after the last beat of the preceding sent event when that
+       beat is taken at cycle 173 or later. The largest cycle measured is
+       printed as ``latency N``.
+   * - rate
+     - The mean spacing of held first beats is printed as ``rate N``.
+   * - counters
+     - Every snapshot satisfies the five balances exactly (events, particles,
+       seeds, taus and targets against their causes), equals the count at one
+       edge of its access, and no counter falls from the previous snapshot
+       unless a clear came between. The counter registers keep their values
+       until the next snapshot. ``SNAPSHOT_SEQ`` counts the snapshots
+       performed since the core reset. At the end the snapshots taken with a
+       clear and the last one add up to the totals of the ``C`` and ``A``
+       records, corrected for the observed drops, and every record of the
+       case has been met.
+   * - apply timing
+     - After every timed apply, ``APPLY_EVENT`` names an event that an edge
+       of the write's window leads to, and the case gives a group for it.
+       With ``pclk`` at the period of ``clk``, one perform delay fits every
+       timed apply.
+   * - APB
+     - ``pready`` and ``pslverr`` are known in the access phase, read data is
+       known on a performed read, and ``pready``, ``pslverr`` and ``prdata``
+       are low while ``presetn`` is low. A write with ``pstrb`` of 0111 is
+       refused and changes nothing.
+   * - watchdog
+     - A test fails after ``+timeout`` cycles (2,000,000 unless set).
+
+The stream and APB rules are also written as concurrent assertions at the end
+of ``tb_tau_top`` and of the included replay top.
+
 Tests
 -----
+
+Every test starts from a random initial state of the block, with assertions
+on, and runs in both simulators. ``make test`` runs the list in
+``dv/tau/tests.txt`` (``TEST_BLOCKS=tau`` runs this block alone). A test
+passes when the simulator exits with zero and the summary line
+``tb_tau_top: N passed, 0 failed`` has N above zero. Tests with timed applies
+run with a ``pclk`` equal to ``clk``, because only then do the timed applies
+fix the edge at which the core performs a write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 22 32
+
+   * - test
+     - case
+     - consumer, ``pclk``
+     - purpose
+   * - smoke, empty, one_particle, no_seeds_after_taus, cleaning,
+       list_truncation, particle_truncation, equal_pt, phi_wrap, cone_edge,
+       inner_above_outer, illegal_types, muon_pv, saturation
+     - the case of the same name
+     - always, and random 50 % for empty
+     - The directed cases of the arithmetic, one test each.
+   * - overlong
+     - overlong
+     - random 80 %
+     - Forced closes and discarded beats under backpressure.
+   * - radius_apply
+     - radius_apply
+     - random 80 %, 1.739 ns
+     - Radius changes taken by the second of two back-to-back events.
+   * - apply_timing, apply_timing_random
+     - apply_timing
+     - always, random 80 %, 1.739 ns
+     - Timed applies around first and last beats.
+   * - cfg_last_beat
+     - cfg_last_beat
+     - always, 1.9 ns
+     - A change and apply after the last beat of every other event.
+   * - full_rate
+     - full_rate
+     - always
+     - Thirty events of 128 particles, 16 seeds and 16 targets back to
+       back: rate 86, no drops, latency 174.
+   * - pu60, pu140, pu200
+     - pu60, pu140, pu200
+     - random 80 %, random 60 % at 1.739 ns, always
+     - Generated physics events.
+   * - pu200_stall, pu200_claim
+     - pu200
+     - 500 of 1,500 cycles stalled, ``+claim_edge``
+     - Drops of full physics events, and the older event's last beat taken
+       at the claim edge and one cycle after it.
+   * - drops, drops_random, drops_claim
+     - drops
+     - 700 of 1,500 cycles stalled, random 60 % at 1.739 ns,
+       ``+claim_edge``
+     - Full events dropped whole, with their taus and targets counted as
+       dropped.
+   * - snapshots, snapshots_random, snapshots_slow
+     - snapshots
+     - 700 of 1,500 cycles stalled, random 60 % at 1.739 ns, random 90 %
+       at 7.1 ns
+     - Snapshots, clears and counter reads in traffic.
+   * - retire_edge
+     - retire_edge
+     - always, 1.739 ns
+     - Snapshots one edge before, at and after a retire edge.
+   * - resets, resets_random, resets_slow
+     - resets
+     - always, random 50 % at 1.739 ns, random 10 %
+     - Core and APB resets in traffic, and APB resets met by a snapshot and
+       clear write. The slow test keeps the output buffer full, so that a
+       core reset also cuts off an output event.
+   * - seq_wrap
+     - seq_wrap
+     - always
+     - The sequence number's wrap. It is left out of coverage runs.
+   * - regs
+     - regs
+     - always, 7.1 ns
+     - Reset values, refusals, staged read back and the pending apply.
+   * - reduced, reduced_stall
+     - reduced
+     - random 80 %, 400 of 600 cycles stalled
+     - The build of 32 particles and a list of 4.
+
+The test names in ``dv/tau/tests.txt`` carry the prefix ``tau_``. Every line
+names a test, its case and its seed, followed by plusargs. The words
+``particles=N`` and ``list=N`` run the test on a build with ``TB_PARTICLES``
+and ``TB_LIST`` set, and ``coverage=no`` leaves it out of coverage runs. The
+plusargs are ``+case=DIR``, ``+seed=N``, ``+ready=MODE``, ``+pclk_ps=N``,
+``+timeout=CYCLES`` and ``+claim_edge``.
+
+Cover points
+~~~~~~~~~~~~
+
+The testbench prints every cover point with its count as
+``cover: NAME COUNT``. Those of the particles, lists, cones, words and rank
+are counted from the testbench's own taus and targets of every claimed event,
+over the stored particles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 44 22
+
+   * - cover point
+     - meaning
+     - tests that hit it
+   * - ``drop``, ``drop_under_stall``, ``drop_with_taus``,
+       ``drop_with_targets``, ``first_beat_back_to_back``
+     - an event dropped at its claim, one with taus and one with targets, a
+       first beat later than cycle 174 right after the previous event's last
+       beat
+     - the stall and claim tests, snapshots, reduced_stall and resets_slow
+   * - ``slot_freed_at_claim``, ``last_beat_at_claim_edge``
+     - an older event's last beat taken in the claim cycle frees its slot
+     - the claim tests, and ``slot_freed_at_claim`` also in resets_slow
+   * - ``event_empty``, ``event_full``, ``event_no_tau``,
+       ``event_no_target``, ``null_word``, ``beat_half_null``
+     - an event with no particle, one with ``PARTICLES`` stored, one without
+       a tau or without a target, a null input word, an output beat whose
+       upper word is null
+     - most tests
+   * - ``event_overlong``, ``overlong_input``, ``beat_discarded``,
+       ``event_particles_truncated``, ``event_seeds_truncated``,
+       ``event_targets_truncated``
+     - the flags of ``m_axis_tuser`` and beats discarded after a forced
+       close
+     - overlong, the truncation, physics, drops, snapshots, resets and
+       reduced tests
+   * - ``back_to_back_event``, ``first_beat_held``, ``input_gap``,
+       ``output_backpressure``
+     - a first beat held until cycle 86, a gap inside an event, a valid
+       output beat not taken
+     - every test, ``input_gap`` and ``output_backpressure`` in the physics,
+       random, stall and claim tests
+   * - ``particle_below_cut``, ``particle_at_cut``, ``list_pt_tie``,
+       ``seed_truncated_at_equal_pt``
+     - a particle below ``particle_pt`` and one at it, candidates of equal pt
+       in a list, the first truncated seed at the pt of the last kept one
+     - most tests, the last in list_truncation, saturation, reduced and
+       others
+   * - ``seed_at_threshold``, ``target_at_threshold``, ``target_disabled``,
+       ``seed_also_target``
+     - a seed or target at its threshold, a particle of a disabled group, a
+       particle that is seed and target at once
+     - most tests, the last two in empty, list_truncation, muon_pv,
+       illegal_types and regs
+   * - ``target_electron``, ``target_muon``, ``target_photon``,
+       ``target_pv``, ``target_sent``, ``tau_sent``
+     - targets of each group, one with ``pv`` set, taus and targets sent
+     - most tests
+   * - ``phi_illegal``, ``eta_edge``, ``type_illegal``, ``wrap_up``,
+       ``wrap_down``
+     - a stored particle with phi outside [-720, 719], at eta -2048 or 2047,
+       of type 0, 6 or 7, and a particle within an outer radius whose phi
+       difference wraps up or down
+     - phi_wrap, the physics tests, illegal_types, empty and one_particle
+   * - ``seed_cleaned``, ``prongs_saturated``, ``rank_tie``,
+       ``rank_reordered``, ``taus_all_found``, ``targets_all_kept``
+     - a cleaned seed, more than 7 charged particles in a signal cone, taus
+       of equal full pt, a rank that differs from seed order, ``LIST`` taus
+       or targets
+     - most tests
+   * - ``particle_at_inner_edge``, ``particle_at_outer_edge``,
+       ``annulus_empty``
+     - a particle other than the centre at ``dr2`` equal to the inner or
+       outer radius, an inner radius at or above the outer one
+     - cone_edge, cleaning, inner_above_outer, saturation, regs and
+       retire_edge
+   * - ``tau_isolated``, ``tau_not_isolated``, ``target_isolated``,
+       ``target_not_isolated``, ``tau_isolation_at_limit``,
+       ``target_isolation_at_limit``
+     - both outcomes of each isolation compare, and its two sides equal
+     - most tests, the limits in cfg_last_beat, cone_edge,
+       inner_above_outer and pu200
+   * - ``tau_pt_saturated``, ``tau_isolation_saturated``,
+       ``target_isolation_saturated``
+     - a sum above 65535
+     - saturation, particle_truncation, empty and reduced
+   * - ``core_reset``, ``apb_reset``, ``core_reset_forgets_events``,
+       ``core_reset_cuts_output``, ``core_reset_in_input``,
+       ``core_reset_in_processing``, ``core_reset_in_output``,
+       ``core_reset_idle``, ``core_reset_in_flight``,
+       ``apb_reset_in_flight``
+     - resets in traffic, and where the events in flight stand when a core
+       reset meets them
+     - the resets tests, ``core_reset_cuts_output`` and
+       ``core_reset_in_output`` in resets_random and resets_slow
+   * - ``both_resets``
+     - both resets together
+     - none, because no case resets both domains at once
+   * - ``pslverr_after_core_reset``, ``pslverr_after_apb_reset``,
+       ``pslverr_address``, ``pslverr_read_only``, ``pslverr_read_control``,
+       ``pslverr_apply``, ``pslverr_pending``, ``pslverr_strobe``
+     - accesses refused while the core side recovers, and each refusal cause
+     - every test at power-on, the resets tests, regs, ``pslverr_apply`` also
+       in the snapshots tests, and ``pslverr_strobe`` in every test
+   * - ``apply``, ``staged_write``, ``apply_after_last_beat``,
+       ``apply_before_first_beat``
+     - configuration traffic, an apply within 86 cycles after a last beat,
+       a first beat at most 16 cycles after an apply completes
+     - every test with a retune
+   * - ``apply_timed``, ``apply_at_first_beat_minus_1``,
+       ``apply_at_first_beat``, ``apply_at_first_beat_plus_1``,
+       ``apply_at_last_beat_minus_1``, ``apply_at_last_beat``,
+       ``apply_at_last_beat_plus_1``
+     - an event scored against the group that ``APPLY_EVENT`` chose, and a
+       timed apply performed one edge before, at and one edge after an
+       event's first or last beat
+     - the apply_timing tests, and radius_apply and retire_edge for the
+       first beat
+   * - ``snapshot_before_retire_edge``, ``snapshot_at_retire_edge``,
+       ``snapshot_after_retire_edge``
+     - a snapshot performed one edge before an event's retire edge, at it
+       and one edge after it
+     - retire_edge
+   * - ``drain``, ``counter_balance``, ``snapshot``, ``snapshot_seq``,
+       ``counter_harvest``
+     - the drain and the counter checks ran
+     - every test, ``counter_harvest`` in every test without a clear alone
+   * - ``counter_clear``, ``counter_hold``, ``snapshot_in_traffic``,
+       ``snapshot_increment_in_window``, ``snapshot_clear``,
+       ``clear_in_traffic``
+     - counter traffic in mid-stream
+     - the snapshots, resets, drops, regs and retire_edge tests
+   * - ``snapshot_reset_completed``, ``snapshot_reset_performed``,
+       ``snapshot_reset_lost``
+     - a write of ``snapshot`` and ``clear`` completed before the APB reset,
+       abandoned by it and performed, abandoned and not performed
+     - the resets tests
+   * - ``sequence_wrap``
+     - the sequence number wraps from 65535 to 0
+     - seq_wrap
 
 Model tests
 -----------
