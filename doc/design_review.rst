@@ -555,9 +555,11 @@ limit cases, and found five faults.
        to six of n+1's words.
      - high
      - Two context buffers, as in the jet finder's ingest. The configuration
-       and the number go into the event's own buffer at its first beat, the
-       counts are kept by words tagged with their event, and the swap moves
-       the closed event's buffer into the context.
+       and the number go into the event's own buffer at its first beat, and
+       every word is tested with the configuration of its own event. The
+       counts restart with the next event's first beat in the ingest's last
+       stage, and the context is taken between the last count of one event
+       and the first count of the next.
      - ``tau_radius_apply``
    * - TI-2
      - The rank list restarted on seed 0 of an event, which an event with no
