@@ -54,15 +54,28 @@ JET_UNITS = [
                  "lpw_staged_config.sv"], "dv/jet/jet_regs"),
 ]
 
+# the tau and isolation engine's units; its lists and rank are wrappers of shared modules that
+# the jet finder's draws take, so their lines are drawn with the units whose tests hold them
+TAU_UNITS = [
+    ("ingest", ["lpw_tau_ingest*.sv"], "tau_ingest"),
+    ("lists", ["lpw_tau_lists*.sv"], "tau_lists"),
+    ("lanes", ["lpw_tau_lanes*.sv"], "tau_lanes"),
+    ("sums", ["lpw_tau_sums*.sv"], "tau_lanes"),
+    ("resolve", ["lpw_tau_resolve*.sv", "lpw_tau_rank*.sv"], "tau_resolve"),
+    ("egress", ["lpw_tau_egress*.sv"], "tau_egress"),
+    ("control", ["lpw_tau_control*.sv", "lpw_tau_regfile*.sv", "lpw_tau_counters*.sv"], "dv/tau/tau_regs"),
+]
+
 # table, seed stem and id prefix of each block
 BLOCKS = {
     "lpw": (TABLE, "lithophone-puppi-mutants", "m", UNITS),
     "pvf": (TABLE.with_name("pvf_mutants.tsv"), "lithophone-pvf-mutants", "p", PVF_UNITS),
     "jet": (TABLE.with_name("jet_mutants.tsv"), "lithophone-jet-mutants", "j", JET_UNITS),
+    "tau": (TABLE.with_name("tau_mutants.tsv"), "lithophone-tau-mutants", "t", TAU_UNITS),
 }
 
 # blocks whose draws skip the lines that other blocks' tables already hold in shared files
-SHARED_WITH = {"jet": ["lpw", "pvf"]}
+SHARED_WITH = {"jet": ["lpw", "pvf"], "tau": ["lpw", "pvf", "jet"]}
 
 SKIP_FIRST_WORDS = {
     "module", "endmodule", "import", "input", "output", "inout", "parameter", "localparam",

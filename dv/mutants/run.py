@@ -58,6 +58,7 @@ def read_waivers(path=WAIVERS):
 TOP_LEVEL = {
     "pvf": ("dv/pvf", "lpw_pvf.f", "pvf_top"),
     "jet": ("dv/jet", "lpw_jet.f", "jet_top"),
+    "tau": ("dv/tau", "lpw_tau.f", "tau_top"),
 }
 
 
@@ -158,7 +159,7 @@ def run_test(copy, test, seeds, timeout):
     else:
         # the copy holds only the row's unit test, so naming every block runs that test alone
         command = ["make", "--no-print-directory", "-C", str(copy), "test-unit", f"UNIT_SEEDS={seeds}",
-                   "TEST_BLOCKS=lpw pvf jet", "JOBS=1", f"TEST_TIMEOUT={timeout}"]
+                   "TEST_BLOCKS=lpw pvf jet tau", "JOBS=1", f"TEST_TIMEOUT={timeout}"]
     try:
         subprocess.run(command, env=environment, capture_output=True, text=True, timeout=timeout + 120)
     except subprocess.TimeoutExpired:
@@ -302,8 +303,8 @@ def main():
     parser.add_argument("--seeds", default="1")
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit of one test, s")
     parser.add_argument("--build", type=Path, default=ROOT / "build" / "mutants")
-    parser.add_argument("--block", default="lpw", choices=["lpw", "pvf", "jet"],
-                        help="the block whose table runs, lpw, pvf or jet")
+    parser.add_argument("--block", default="lpw", choices=["lpw", "pvf", "jet", "tau"],
+                        help="the block whose table runs, lpw, pvf, jet or tau")
     parser.add_argument("--table", type=Path, default=None)
     parser.add_argument("--results", type=Path, default=None)
     parser.add_argument("--keep", action="store_true", help="keep the copies of killed mutants")
