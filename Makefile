@@ -173,6 +173,8 @@ MUTANT_TESTS ?= alpha control egress ingest stats weight
 PVF_MUTANT_UNITS ?= ingest histogram peak vertex associate egress control
 # units of the jet finder whose rows run, added as each unit's own tests first pass
 JET_MUTANT_UNITS ?= ingest sorter cluster sums axis rank egress control
+# units of the tau and isolation engine whose rows run, added as each unit's own tests first pass
+TAU_MUTANT_UNITS ?= ingest lists lanes sums resolve egress control
 
 mutants:
 	@status=0; \
@@ -180,6 +182,8 @@ mutants:
 	python3 dv/mutants/run.py --block pvf --jobs $(JOBS) --build $(BUILD)/mutants --units "$(PVF_MUTANT_UNITS)" \
 	  || status=1; \
 	python3 dv/mutants/run.py --block jet --jobs $(JOBS) --build $(BUILD)/mutants --units "$(JET_MUTANT_UNITS)" \
+	  || status=1; \
+	python3 dv/mutants/run.py --block tau --jobs $(JOBS) --build $(BUILD)/mutants --units "$(TAU_MUTANT_UNITS)" \
 	  || status=1; \
 	exit $$status
 
