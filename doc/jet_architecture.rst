@@ -438,4 +438,24 @@ unclustered count is the kept count minus the clustered count.
 Control
 -------
 
-Control section.
+The control (``lpw_jet_control``) holds the shared APB bridge
+(``lpw_apb_bridge``), the register file (``lpw_jet_regfile``) and the
+counters (``lpw_jet_counters``). The bridge carries one request struct
+(``jet_reg_req_t``: write, address, data, strobes) and one response struct
+(``jet_reg_rsp_t``: read data, error) between the APB half and the core half.
+
+The register file decodes every address of the register map, refuses the
+accesses that the interface specification lists (a zero ``cone_r2`` or
+``seed_pt`` among them), and keeps the configuration in the shared
+``lpw_staged_config`` with ``jet_cfg_t`` as the type parameter and
+``JetCfgDefault`` as the reset value. The ingest takes ``cfg_next`` at a first
+beat. The counter registers are read by the slot in address bits 5:2.
+
+The counters are an ``lpw_counter_bank`` of 16 slots with ``SNAPSHOT_SEQ`` in
+slot 6. ``lpw_jet_counters`` forms each slot's step from the retire record and
+the discarded particles, the latter added to ``PARTICLES_IN`` and
+``PARTICLES_DISCARDED`` in the same step. The bank is built with
+``LATE_CONTROL`` set, so the clear and the snapshot are registered with the
+steps and every counter register holds what it would hold without the stage.
+Assertions check that every retire record balances by itself and that the
+live counters keep the three balances at every edge.
