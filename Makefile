@@ -229,6 +229,22 @@ jet-synth:
 	@test $$(grep -cE '^u_[a-z_]+ +-?[0-9.]+ +[0-9]+$$' $(BUILD)/jet-synth/units.txt) -gt 0 || \
 	  { echo "no unit figures in $(BUILD)/jet-synth/units.txt"; exit 1; }
 
+# the tau and isolation engine's synthesis at full size, failing on negative slack in any unit
+.PHONY: tau-synth
+
+TAU_LIST = rtl/lpw_tau.f
+TAU_UNITS = u_ingest u_lists u_lanes u_sums u_resolve u_rank u_egress u_control
+
+tau-synth:
+	$(call SYNTHESIS_OF,lpw_tau_top,PARTICLES=128 LIST=16,$(TAU_LIST),$(BUILD)/tau-synth)
+	@cat $(BUILD)/tau-synth/summary.txt
+	@cat $(BUILD)/tau-synth/units.txt
+	@grep -qE '^worst_setup_slack_ps -?[0-9]' $(BUILD)/tau-synth/summary.txt || { echo "no timed path"; exit 1; }
+	@grep -qE '^worst_setup_slack_ps [0-9]' $(BUILD)/tau-synth/summary.txt || { echo "negative slack"; exit 1; }
+	@for unit in $(TAU_UNITS); do \
+	  grep -qE "^$$unit +[0-9.]+ +0$$" $(BUILD)/tau-synth/units.txt || { echo "$$unit: no slack figure or negative slack"; exit 1; }; \
+	done
+
 # release checks on the layout build, outside CI
 .PHONY: equiv netlist-test netlist-reset
 
@@ -375,6 +391,56 @@ jet-netlist-test: $(JET_PNR_NETLIST)
 
 jet-netlist-reset: $(JET_PNR_NETLIST)
 	@$(call NETLIST_SIM_OF,lpw_jet_top,$(JET_PACKAGES),$(JET_PNR_NETLIST),tb_gls_reset,$(BUILD)/jet-netlist-reset,$(JET_NETLIST_RESET))
+
+# the tau and isolation engine's release checks on the layout build of TAU_PNR_PARTICLES
+# particles and lists of TAU_PNR_LIST entries, the size of its reduced replay case
+.PHONY: tau-pnr tau-equiv tau-netlist-test tau-netlist-reset
+
+TAU_PNR_PARTICLES ?= 32
+TAU_PNR_LIST ?= 4
+TAU_PNR_PARAMETERS = PARTICLES=$(TAU_PNR_PARTICLES) LIST=$(TAU_PNR_LIST)
+TAU_PNR_WORK = $(abspath $(BUILD)/tau-pnr)
+TAU_PNR_SYNTH = $(BUILD)/tau-pnr/synth
+TAU_PNR_NETLIST = $(TAU_PNR_SYNTH)/lpw_tau_top.v
+TAU_PNR_RESULTS = $(call PNR_RESULTS_OF,$(TAU_PNR_WORK),lpw_tau_top)
+TAU_PNR_FLOW = $(call PNR_FLOW_OF,$(TAU_PNR_WORK),lpw_tau_top,syn/tau_config.mk)
+TAU_PNR_DONE = $(TAU_PNR_WORK)/layout.done
+TAU_PNR_SOURCES = $(TAU_LIST) $(TAU_PACKAGES) $(TAU_MODULES) syn/constraints.sdc tools/synth.tcl
+TAU_NETLIST_CASE ?= dv/tests/cases/tau_reduced
+
+$(TAU_PNR_NETLIST): $(TAU_PNR_SOURCES)
+	$(call SYNTHESIS_OF,lpw_tau_top,$(TAU_PNR_PARAMETERS),$(TAU_LIST),$(TAU_PNR_SYNTH),$(TAU_PNR_SYNTH)/stages)
+
+$(TAU_PNR_DONE): $(TAU_PNR_NETLIST) syn/tau_config.mk
+	rm -rf $@ $(TAU_PNR_WORK)/results $(TAU_PNR_WORK)/logs $(TAU_PNR_WORK)/reports $(TAU_PNR_WORK)/objects
+	@mkdir -p $(TAU_PNR_RESULTS)
+	cp $(TAU_PNR_NETLIST) $(TAU_PNR_RESULTS)/1_2_yosys.v
+	cp syn/constraints.sdc $(TAU_PNR_RESULTS)/1_2_yosys.sdc
+	$(TAU_PNR_FLOW) finish
+	@touch $@
+
+tau-pnr: $(TAU_PNR_DONE)
+	$(TAU_PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_report.tcl) RUN_LOG_NAME_STEM=tau_report \
+	  > $(BUILD)/tau-pnr/report.log 2>&1
+	@grep -E '^(route|drc|setup|hold|unrouted)' $(BUILD)/tau-pnr/report.log | tee $(BUILD)/tau-pnr/summary.txt
+	@grep -q '^drc_violations 0$$' $(BUILD)/tau-pnr/summary.txt && \
+	  grep -q '^unrouted_nets 0$$' $(BUILD)/tau-pnr/summary.txt && \
+	  test $$(grep -cE '^(setup|hold)_slack_ps_[A-Z]+ [0-9.]+$$' $(BUILD)/tau-pnr/summary.txt) -eq 4
+
+TAU_ROUTED_NETLIST = $(TAU_PNR_RESULTS)/6_final.v
+TAU_NETLIST_TEST = -f dv/tau/tb.f +define+TB_NETLIST \
+  +define+TB_PARTICLES=$(TAU_PNR_PARTICLES) +define+TB_LIST=$(TAU_PNR_LIST) \
+  +case=$(TAU_NETLIST_CASE) +seed=$(NETLIST_SEED) +ready=random:80
+TAU_NETLIST_RESET = +define+TB_GLS_TAU dv/gls/tb_gls_reset.sv
+
+tau-equiv: $(TAU_PNR_DONE)
+	@$(call EQUIV_OF,lpw_tau_top,$(TAU_PNR_PARAMETERS),$(TAU_LIST),$(TAU_ROUTED_NETLIST),$(TAU_PNR_SYNTH)/stages,$(BUILD)/tau-equiv)
+
+tau-netlist-test: $(TAU_PNR_NETLIST)
+	@$(call NETLIST_SIM_OF,lpw_tau_top,$(TAU_PACKAGES),$(TAU_PNR_NETLIST),tb_tau_top,$(BUILD)/tau-netlist-test,$(TAU_NETLIST_TEST))
+
+tau-netlist-reset: $(TAU_PNR_NETLIST)
+	@$(call NETLIST_SIM_OF,lpw_tau_top,$(TAU_PACKAGES),$(TAU_PNR_NETLIST),tb_gls_reset,$(BUILD)/tau-netlist-reset,$(TAU_NETLIST_RESET))
 
 clean:
 	rm -rf $(BUILD)

@@ -1,13 +1,16 @@
 `timescale 1ns / 1ps
 
-// the primary-vertex finder and the jet finder have the same ports, with widths from their
-// own packages
+// the primary-vertex finder, the jet finder and the tau and isolation engine have the same
+// ports, with widths from their own packages
 `ifdef TB_GLS_PVF
 `define TB_GLS_DUT lpw_pvf_top
 `define TB_GLS_PKG lpw_pvf_pkg
 `elsif TB_GLS_JET
 `define TB_GLS_DUT lpw_jet_top
 `define TB_GLS_PKG lpw_jet_pkg
+`elsif TB_GLS_TAU
+`define TB_GLS_DUT lpw_tau_top
+`define TB_GLS_PKG lpw_tau_pkg
 `else
 `define TB_GLS_DUT lpw_top
 `define TB_GLS_PKG lpw_pkg
