@@ -135,3 +135,8 @@ ACCURACY_SIM = poppy sim -f rtl/lpw_sim.f -f dv/tb/tb.f --top tb_top --seed {see
 JET_ACCURACY_SIM = poppy sim -f rtl/lpw_jet.f -f dv/jet/tb.f --top tb_jet_top --seed {seed} \
   --two-state=random:{seed} --two-state-module lpw_jet_top \
   +case={case} +seed={seed} +ready=always +beats={beats}
+
+# one top-level replay of make tau-accuracy, filled in by dv/model/lpw_tau_accuracy.py
+TAU_ACCURACY_SIM = poppy sim -f rtl/lpw_tau.f -f dv/tau/tb.f --top tb_tau_top --seed {seed} \
+  --two-state=random:{seed} --two-state-module lpw_tau_top \
+  +case={case} +seed={seed} +ready=always +beats={beats}
