@@ -215,6 +215,12 @@ jet-accuracy:
 tau-cases:
 	python3 dv/model/lpw_tau_cases.py
 
+# the tau and isolation engine's agreement with float64 and its efficiency, on the model and on
+# the RTL's output
+.PHONY: tau-accuracy
+tau-accuracy:
+	python3 dv/model/lpw_tau_accuracy.py --jobs $(JOBS) --replay $(BUILD)/tau-accuracy --simulator '$(TAU_ACCURACY_SIM)'
+
 # the jet finder's synthesis at full size, with the worst slack of every unit
 .PHONY: jet-synth
 
