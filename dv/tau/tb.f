@@ -6,3 +6,4 @@ dv/tb/tb_upstream.sv
 dv/tau/tb_tau_apb_host.sv
 dv/tau/tb_tau_scoreboard.sv
 dv/tau/tb_tau_top.sv
+-f formal/tau_checks.f
