@@ -810,3 +810,98 @@ behave as a core reset is not tested at the top level. The cases other than
 ``tau_reduced`` are written for 128 particles and a list of 16 and run only
 on that build, and no test reaches the wrap of a counter at 2^32 or of
 ``SNAPSHOT_SEQ`` at 2^16.
+
+Accuracy
+~~~~~~~~
+
+``make tau-accuracy`` (``dv/model/lpw_tau_accuracy.py``) measures the target
+of the arithmetic specification (Float64 answer) on the model and on the RTL.
+It generates 8,000 events at each of pile-up 60, 140 and 200 from fixed
+seeds, back to back and with the reset configuration. For every event it
+compares every field of every tau and target word of the bit-exact model, and
+the ``seeds_truncated`` and ``targets_truncated`` flags, with the float64
+answer, and a word that the float64 answer does not hold must be null. It then
+writes the same events as one replay case a pile-up in
+``build/tau-accuracy``, runs each through ``tb_tau_top`` with the consumer
+always ready and ``+beats=FILE``, and compares the words that the consumer
+took with the float64 answer in the same way. A replay that fails its own
+scoring, an event missing from the beats file, or one word that differs from
+float64 or from the model fails the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 21 21
+
+   * - pile-up
+     - events
+     - taus
+     - targets
+     - model against float64
+     - RTL against float64
+   * - 60
+     - 8,000
+     - 17,913
+     - 16,181
+     - every field exact
+     - every field exact
+   * - 140
+     - 8,000
+     - 19,220
+     - 15,891
+     - every field exact
+     - every field exact
+   * - 200
+     - 8,000
+     - 19,582
+     - 15,776
+     - every field exact
+     - every field exact
+
+The same run reports figures that have no target. The efficiency is the
+share of generated taus above 20 GeV that an output tau matches within
+dR 0.2. A generated electron, muon or photon is counted when its own word is
+a target of its event, and the table gives the share of those flagged
+isolated at the reset fractions. About half of the generated electrons and
+photons lie below their groups' threshold of 10 GeV and are not targets. The
+pile-up particles of the generator carry their full pt, with no weighting
+upstream, so the isolated share falls as the pile-up rises. The RTL's output
+words gave the same figures as the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 15 15 15 15 15 15
+
+   * - pile-up
+     - generated taus
+     - tau efficiency
+     - targets placed alone
+     - isolated share
+     - targets inside jets
+     - isolated share
+   * - 60
+     - 6,440
+     - 95.5%
+     - 3,138
+     - 55.4%
+     - 2,071
+     - 0.0%
+   * - 140
+     - 6,430
+     - 95.4%
+     - 3,175
+     - 28.6%
+     - 2,148
+     - 0.0%
+   * - 200
+     - 6,305
+     - 95.5%
+     - 3,042
+     - 17.6%
+     - 2,087
+     - 0.0%
+
+By type, the isolated shares of electrons, muons and photons placed alone
+were 53.4%, 57.6% and 52.5% at pile-up 60, 27.2%, 29.8% and 27.7% at 140,
+and 15.9%, 19.3% and 15.7% at 200. The run took 4 minutes 29 seconds with
+``JOBS=8``, 57 seconds of it in the three replays, on a machine that other
+work shared.
