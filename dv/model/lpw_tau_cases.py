@@ -825,6 +825,34 @@ def case_resets(case):
     snapshot_reset_scenario(case, lambda count: counter_traffic(case, count), 200)
 
 
+def case_resets_both(case):
+    case.configure(tau_outer=radius_of(0.3), seed_pt=24, particle_pt=2)
+    for _ in range(5):
+        case.event(physics_words(case, 60))
+    case.comment("both resets in the middle of an event")
+    case.partial_event(ev.uniform_particles(case.rng, 60, pt_range=(4, 400)))
+    case.reset_core(20, with_apb=True)
+    case.comment("configuration and counters at their reset values")
+    for address in (ADDR_TAU_OUTER, ADDR_SEED_PT, ADDR_PARTICLE_PT, ADDR_STATUS, ADDR_APPLY_EVENT,
+                    ADDR_SNAPSHOT_SEQ, COUNTERS["EVENTS_IN"]):
+        case.read(address)
+    for _ in range(4):
+        case.event(physics_words(case, 140))
+    case.configure(tau_inner=radius_of(0.12))
+    for _ in range(3):
+        case.event(physics_words(case, 140))
+    case.drain()
+    case.snapshot()
+    case.read(COUNTERS["EVENTS_IN"])
+    case.read(COUNTERS["PARTICLES_IN"])
+    case.comment("both resets after the traffic has left")
+    case.reset_core(6, with_apb=True)
+    case.read(ADDR_TAU_INNER)
+    case.read(ADDR_SNAPSHOT_SEQ)
+    case.event(physics_words(case, 60))
+    case.event(physics_words(case, 60))
+
+
 def counter_traffic(case, count):
     """physics, truncated, overlong, null and many-seed events"""
     rng = case.rng
@@ -1061,6 +1089,7 @@ CASES = [
     ("seq_wrap", 24, case_seq_wrap, {}),
     ("reduced", 25, case_reduced, {"particles": 32, "list_size": 4}),
     ("regs", 26, case_regs, {}),
+    ("resets_both", 27, case_resets_both, {}),
 ]
 
 
