@@ -331,6 +331,11 @@ but ``tau_reduced`` is written for 128 particles and a list of 16.
        then a core reset that returns ``SNAPSHOT_SEQ`` and the counter
        registers to zero and an APB reset at 11 phases of a snapshot and
        clear write in traffic.
+   * - ``tau_resets_both``
+     - 15
+     - Both resets together in mid-event, the configuration, ``STATUS``,
+       ``APPLY_EVENT``, ``SNAPSHOT_SEQ`` and a counter read after them, a
+       retune and traffic, then both resets again after the traffic.
    * - ``tau_seq_wrap``
      - 65,540
      - 65,536 copies of one one-beat event with a tau and a muon target, so
@@ -580,6 +585,11 @@ fix the edge at which the core performs a write.
      - Core and APB resets in traffic, and APB resets met by a snapshot and
        clear write. The slow test keeps the output buffer full, so that a
        core reset also cuts off an output event.
+   * - resets_both, resets_both_random
+     - resets_both
+     - always, random 60 % at 1.739 ns
+     - Both resets together in mid-event and after the traffic, which act
+       as one core reset.
    * - seq_wrap
      - seq_wrap
      - always
@@ -698,7 +708,7 @@ over the stored particles.
        ``core_reset_in_output`` in resets_random and resets_slow
    * - ``both_resets``
      - both resets together
-     - none, because no case resets both domains at once
+     - the resets_both tests
    * - ``pslverr_after_core_reset``, ``pslverr_after_apb_reset``,
        ``pslverr_address``, ``pslverr_read_only``, ``pslverr_read_control``,
        ``pslverr_apply``, ``pslverr_pending``, ``pslverr_strobe``
@@ -738,9 +748,6 @@ over the stored particles.
      - a write of ``snapshot`` and ``clear`` completed before the APB reset,
        abandoned by it and performed, abandoned and not performed
      - the resets tests
-   * - ``sequence_wrap``
-     - the sequence number wraps from 65535 to 0
-     - seq_wrap
 
 Model tests
 -----------
@@ -902,6 +909,6 @@ words gave the same figures as the model.
 
 By type, the isolated shares of electrons, muons and photons placed alone
 were 53.4%, 57.6% and 52.5% at pile-up 60, 27.2%, 29.8% and 27.7% at 140,
-and 15.9%, 19.3% and 15.7% at 200. The run took 4 minutes 29 seconds with
-``JOBS=8``, 57 seconds of it in the three replays, on a machine that other
-work shared.
+and 15.9%, 19.3% and 15.7% at 200. The run took 5 minutes with ``JOBS=8`` on
+a machine that other work shared, 90 seconds of it in the three replays, which
+also check the testbench's bound properties.
