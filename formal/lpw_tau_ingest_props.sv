@@ -45,7 +45,7 @@ module lpw_tau_ingest_props
       for (int e = 0; e < 2; e++) begin
         if (event_start && write_entry == 1'(e)) begin
           started_age[e] <= AgeWidth'(1);
-        end else if (started_age[e] != AgeMax) begin
+        end else if (started_age[e] != '0 && started_age[e] != AgeMax) begin
           started_age[e] <= started_age[e] + 1'b1;
         end
       end
