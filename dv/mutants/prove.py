@@ -16,16 +16,33 @@ EQUIVALENT = run.HERE / "equivalent.tsv"
 EQUIVALENT_COLUMNS = ["id", "parameters", "blackboxes", "unmatched", "depth", "reason"]
 # the jet finder's claims also name nets whose bits are proved as one partition
 JET_EQUIVALENT_COLUMNS = ["id", "parameters", "blackboxes", "unmatched", "grouped", "depth", "reason"]
+# the tau and isolation engine's claims also name the module whose outputs are compared
+# (- for the module of the line)
+TAU_EQUIVALENT_COLUMNS = ["id", "parameters", "top", "blackboxes", "unmatched", "grouped", "depth", "reason"]
+CLAIM_FILES = {"jet": ("jet_equivalent.tsv", JET_EQUIVALENT_COLUMNS),
+               "tau": ("tau_equivalent.tsv", TAU_EQUIVALENT_COLUMNS)}
 
 
 def claims_file(block):
-    """The jet finder keeps its claims in a file of its own, the released blocks share one."""
-    return run.HERE / "jet_equivalent.tsv" if block == "jet" else EQUIVALENT
+    """The jet finder and the tau and isolation engine keep their claims in files of their own,
+    the released blocks share one."""
+    return run.HERE / CLAIM_FILES[block][0] if block in CLAIM_FILES else EQUIVALENT
 
 
 def read_claims(path=EQUIVALENT):
-    columns = JET_EQUIVALENT_COLUMNS if path.name == "jet_equivalent.tsv" else EQUIVALENT_COLUMNS
+    columns = next((columns for name, columns in CLAIM_FILES.values() if name == path.name),
+                   EQUIVALENT_COLUMNS)
     return {row["id"]: row for row in run.read_rows(path, columns)}
+
+
+def top_files(module):
+    """The design files of the block whose top-level file list holds the module."""
+    for folder, _, _ in run.TOP_LEVEL.values():
+        files = run.rtl_files(run.ROOT, f"{folder}/{module}")
+        if any(re.search(rf"^module\s+{module}\b", (run.ROOT / name).read_text(), re.MULTILINE)
+               for name in files):
+            return files
+    return None
 
 
 def items(field):
@@ -79,7 +96,11 @@ def job_text(folder, top, files, claim, typed=()):
 def prove(row, claim, build, jobs=1, timeout=1800):
     """Return (proved, detail) for one mutant and its claim of equivalence."""
     folder = build / "prove" / row["id"]
-    files = run.rtl_files(run.ROOT, row["test"])
+    top = claim.get("top", "-").strip()
+    top = "" if top == "-" else top
+    files = top_files(top) if top else run.rtl_files(run.ROOT, row["test"])
+    if files is None:
+        return False, f"no file list holds {top}"
 
     # a proof whose inputs have not changed since it passed is not repeated
     digest = hashlib.sha256("\t".join([row[name] for name in run.COLUMNS] + list(claim.values())).encode())
@@ -97,9 +118,10 @@ def prove(row, claim, build, jobs=1, timeout=1800):
     if line is None:
         return False, note
     typed = type_parameters(folder, row["file"], claim)
-    module = re.search(r"^module\s+(\w+)", (folder / "gold" / row["file"]).read_text(), re.MULTILINE)
+    module = top or re.search(r"^module\s+(\w+)", (folder / "gold" / row["file"]).read_text(),
+                              re.MULTILINE).group(1)
     job = folder / "job.eqy"
-    job.write_text(job_text(folder, module.group(1), files, claim, typed))
+    job.write_text(job_text(folder, module, files, claim, typed))
     try:
         result = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", str(folder / "work"), str(job)],
                                 capture_output=True, text=True, timeout=timeout)
@@ -108,7 +130,7 @@ def prove(row, claim, build, jobs=1, timeout=1800):
     (folder / "eqy.log").write_text(result.stdout + result.stderr)
     if result.returncode == 0:
         stamp.write_text(digest.hexdigest())
-        return True, f"proved equivalent ({module.group(1)}, depth {claim['depth']})"
+        return True, f"proved equivalent ({module}, depth {claim['depth']})"
     failed = re.findall(r"Failed to prove equivalence of partition (\S+)", result.stdout)
     if not failed:
         return False, f"not proved, see {folder / 'eqy.log'}"
@@ -121,7 +143,7 @@ def main():
     parser.add_argument("ids", nargs="*", help="mutant ids, every claim if none")
     parser.add_argument("--build", type=Path, default=run.ROOT / "build" / "mutants")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
-    parser.add_argument("--block", default="lpw", choices=["lpw", "pvf", "jet"],
+    parser.add_argument("--block", default="lpw", choices=["lpw", "pvf", "jet", "tau"],
                         help="the block whose table holds the mutants")
     args = parser.parse_args()
 
@@ -129,7 +151,7 @@ def main():
     rows = {row["id"]: row for row in run.read_rows(table, run.COLUMNS)}
     claims = read_claims(claims_file(args.block))
     failed = 0
-    prefix = {"lpw": "m", "pvf": "p", "jet": "j"}[args.block]
+    prefix = {"lpw": "m", "pvf": "p", "jet": "j", "tau": "t"}[args.block]
     for mutant, claim in claims.items():
         if args.ids and mutant not in args.ids:
             continue
