@@ -2,7 +2,8 @@
 FORMAL_PROOFS ?= egress:control8 egress:control16 egress:track8 egress:track16 apb ingest \
   pvf_egress:order pvf_egress:progress pvf_egress:track pvf_assoc pvf_apb \
   jet_sorter:c4 jet_sorter:c8 jet_sorter:c32 jet_cluster:c4 jet_cluster:c8 \
-  jet_egress:j2 jet_egress:j4 jet_egress:j8
+  jet_egress:j2 jet_egress:j4 jet_egress:j8 \
+  tau_lists:l4 tau_lists:l8 tau_lists:l16 tau_resolve:l4 tau_ingest tau_egress:l2 tau_egress:l4
 FORMAL_TIMEOUT ?= 1800
 FORMAL_BUILD = $(BUILD)/formal
 
