@@ -749,6 +749,38 @@ over the stored particles.
        abandoned by it and performed, abandoned and not performed
      - the resets tests
 
+Proofs
+------
+
+``make formal`` proves four units at small sizes with SymbiYosys:
+
+- both lists at 4, 8 and 16 entries, by k-induction: valid entries first and
+  ordered by pt, each list equal to a stable insertion of the entries taken
+  since the swap, and the kept and truncated counts adding up to the entries
+  taken;
+- the seed cleaning of the resolve at a list of 4, by PDR, with the seed hits
+  free: no kept tau's seed in an earlier kept tau's inner cone, every cleaned
+  seed in one, and every found seed kept or cleaned;
+- the ingest at 32 particles, by k-induction, with the stream and
+  ``cfg_next`` free: the context presented at each swap holds the
+  configuration snapshot and sequence number of that event's first beat, for
+  events back to back (design review finding TI-1), and the swap comes 90
+  cycles after the first beat;
+- the egress at lists of 2 and 4, by PDR: the claim 82 cycles after the swap,
+  AXI hold, events in claim order with their own words and tuser, whole-event
+  drops when both slots are held, the first beat's cycle, every kept event
+  gone within 1 + 2 ``LIST`` ready cycles of its claim, and the retire record
+  of every claim.
+
+Every proof is unbounded, and the seven runs took under three minutes of wall
+time together. The resolve also passes at a list of 8, outside the default
+list because it takes about 16 minutes. ``formal/README.rst`` gives the
+harnesses, sizes, engines and run times. The same property modules are
+bound into the ingest, lists, resolve and egress of every top-level test
+through ``formal/tau_checks.f``, so the properties also run as concurrent
+assertions at the size of each case. The 41 top-level tests pass in the
+simulator with every bound property.
+
 Model tests
 -----------
 
