@@ -944,3 +944,57 @@ were 53.4%, 57.6% and 52.5% at pile-up 60, 27.2%, 29.8% and 27.7% at 140,
 and 15.9%, 19.3% and 15.7% at 200. The run took 5 minutes with ``JOBS=8`` on
 a machine that other work shared, 90 seconds of it in the three replays, which
 also check the testbench's bound properties.
+
+Coverage
+--------
+
+``make coverage`` runs the engine's unit and top-level tests under Verilator
+with line and user coverage, and checks the block on the files of
+``rtl/lpw_tau.f``: its own units and the shared bridge, counters, framer,
+ingest front end, sorted and rank lists, slot claim, staged configuration
+and synchronizers. Its cover points are the names of the cover point table,
+counted from the top-level tests that passed. The block needs 90% of lines
+and of branches and every cover point hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - figure
+     - target
+     - result
+   * - lines
+     - 90%
+     - 100% of 590 lines
+   * - branches
+     - 90%
+     - 100% of 361 branches
+   * - cover points
+     - every one
+     - all 107 hit
+
+Eleven exclusions apply to the block, each with its reason in
+``dv/coverage/exclusions.txt``. Four are on the shared files and come from
+the other blocks: the APB core's resync branch and default arm, the APB
+port's default arm and the framer's clocked default. Six are the early
+returns of the functions that serve the lanes' assertions on the lists and
+the lane outputs, which only a faulty list or lane would take. The last
+covers the three arms of the lanes' ``group_of``. They are taken in every
+centre pass, but Verilator does not count a case item or an ``if`` whose only
+statement is a ``return``, so they read zero. Without any exclusion the
+block has 99.2% of 596 lines and 96.8% of 374 branches.
+
+The figures were measured by ``make coverage`` with ``JOBS=8`` in a build
+folder of the working tree, on a machine that other work shared. The run of
+all four blocks took 22 minutes 7 seconds and passed 187 of 187 tests, the 55
+of this block included (the 40 top-level tests other than seq_wrap and three
+seeds of each of its five unit testbenches). The same tests and check of this
+block alone (``tools/run_tests.sh`` with ``COVERAGE=1 TEST_BLOCKS=tau``, then
+``dv/coverage/summarize.py`` as ``make coverage`` calls it) took 2 minutes 56
+seconds with ``JOBS=8``, its seven builds included, and gave the same figures.
+
+seq_wrap is left out of coverage runs (``coverage=no``). Its 65,540 events
+take about 9.8 ms of simulated time, and the coverage build of the top level
+runs at 0.4 to 0.9 us of simulated time a second, so the test alone would
+take hours. It still runs in ``make test``, where it prints its
+``sequence_wrap`` count, and that count is not a cover point of the table.
