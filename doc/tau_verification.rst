@@ -818,37 +818,35 @@ Results
      - result (``make test-top TEST_BLOCKS=tau``)
    * - top-level tests
      - every test passes
-     - 39 of 39 in the simulator and 39 of 39 in Verilator, with 2,985,533
-       checks passed in the Verilator run
+     - 41 of 41 in the simulator and 41 of 41 in Verilator, with 2,988,865
+       checks passed in each, the bound proof properties included
    * - latency of the first beat
      - exactly 174 cycles
-     - 174 in every one of the 66,777 samples of the 39 tests
+     - 174 in every one of the 66,803 samples of the 41 tests
    * - rate
      - one event every 86 cycles
      - 86.00 in every test, full_rate (30 events of 128 particles, 16 seeds
        and 16 targets) included
    * - drops with the consumer ready
      - none
-     - none in any test with ``+ready=always``. The 142 drops of the stall
-       and claim tests were each predicted at the claim.
+     - none in any test with ``+ready=always`` alone. The 142 drops of the
+       stall and claim tests were each predicted at the claim.
    * - records against the testbench's own events
      - every record equal
      - equal for every claimed event of every case
    * - cover points
      - every one
-     - all but ``both_resets``, which no case reaches
+     - all 108 hit
 
 ``make test-unit TEST_BLOCKS=tau`` passed 16 of 16 in each simulator: the
 model self-test and three seeds of each of the five unit testbenches. With
-``JOBS=2`` the top-level run took 50 seconds in the simulator and 7 minutes
-32 seconds in Verilator, its two builds included, on a machine that other
-work shared.
+``JOBS=2`` the top-level run took 1 minute 24 seconds in the simulator and
+8 minutes 48 seconds in Verilator, its two builds included, on a machine that
+other work shared.
 
-No case drives both resets together, so the rule that both resets together
-behave as a core reset is not tested at the top level. The cases other than
-``tau_reduced`` are written for 128 particles and a list of 16 and run only
-on that build, and no test reaches the wrap of a counter at 2^32 or of
-``SNAPSHOT_SEQ`` at 2^16.
+The cases other than ``tau_reduced`` are written for 128 particles and a list
+of 16 and run only on that build, and no test reaches the wrap of a counter at
+2^32 or of ``SNAPSHOT_SEQ`` at 2^16.
 
 Accuracy
 ~~~~~~~~
