@@ -47,10 +47,14 @@ module tb_tau_top
 
   `include "tb_replay_top.svh"
 
-lpw_tau_top #(
-      .PARTICLES(PARTICLES),
-      .LIST(LIST)
-  ) dut (
+  // a netlist has no parameters
+`ifdef TB_NETLIST
+  `define TB_TAU_PARAMETERS
+`else
+  `define TB_TAU_PARAMETERS .PARTICLES(PARTICLES), .LIST(LIST)
+`endif
+
+  lpw_tau_top #(`TB_TAU_PARAMETERS) dut (
       .clk(clk),
       .rst_n(rst_n),
       .pclk(pclk),
