@@ -24,15 +24,28 @@ include formal/formal.mk
 
 .PHONY: ci ci-tools filelists lint format test test-unit test-top elab header mutants synth accuracy cases pnr clean
 
+# The proofs run beside the tests, and the mutants beside the coverage on half the jobs, because
+# neither of the longer steps keeps every core busy. Each step's output is printed whole when the
+# pair ends.
+CI_LOGS = $(BUILD)/ci
+
 ci:
+	@mkdir -p $(CI_LOGS)
 	@status=0; \
 	$(MAKE) --no-print-directory lint || status=1; \
 	$(MAKE) --no-print-directory elab || status=1; \
 	$(MAKE) --no-print-directory header || status=1; \
-	$(MAKE) --no-print-directory test || status=1; \
-	$(MAKE) --no-print-directory coverage || status=1; \
-	$(MAKE) --no-print-directory formal || status=1; \
-	$(MAKE) --no-print-directory mutants || status=1; \
+	$(MAKE) --no-print-directory test > $(CI_LOGS)/test.log 2>&1 & test_job=$$!; \
+	$(MAKE) --no-print-directory formal > $(CI_LOGS)/formal.log 2>&1 & formal_job=$$!; \
+	wait $$test_job || status=1; \
+	wait $$formal_job || status=1; \
+	cat $(CI_LOGS)/test.log $(CI_LOGS)/formal.log; \
+	$(MAKE) --no-print-directory coverage > $(CI_LOGS)/coverage.log 2>&1 & coverage_job=$$!; \
+	$(MAKE) --no-print-directory mutants JOBS=$$(( ($(JOBS) + 1) / 2 )) > $(CI_LOGS)/mutants.log 2>&1 & \
+	mutants_job=$$!; \
+	wait $$coverage_job || status=1; \
+	wait $$mutants_job || status=1; \
+	cat $(CI_LOGS)/coverage.log $(CI_LOGS)/mutants.log; \
 	exit $$status
 
 ci-tools:
