@@ -836,7 +836,8 @@ Results
      - equal for every claimed event of every case
    * - cover points
      - every one
-     - all 108 hit
+     - all 107 of the table hit, and the ``sequence_wrap`` count of
+       ``seq_wrap``
 
 ``make test-unit TEST_BLOCKS=tau`` passed 16 of 16 in each simulator: the
 model self-test and three seeds of each of the five unit testbenches. With
