@@ -13,6 +13,7 @@ import lpw_events as ev  # noqa: E402
 import lpw_tables as tables  # noqa: E402
 import write_cases  # noqa: E402
 from lpw_model import Block, make_word  # noqa: E402
+from lpw_self_test import run_tests  # noqa: E402
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
@@ -333,18 +334,5 @@ def test_apb_reset_records():
     assert case.block.snapshot_seq == len(records) - 2
 
 
-def main():
-    tests = [(name, f) for name, f in sorted(globals().items()) if name.startswith("test_")]
-    failed = 0
-    for name, function in tests:
-        try:
-            function()
-            print("pass", name)
-        except AssertionError as error:
-            failed += 1
-            print("FAIL", name, error)
-    return 1 if failed else 0
-
-
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(run_tests(globals()))

@@ -8,6 +8,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import lpw_pvf_arith as pa  # noqa: E402
+from lpw_self_test import run_tests  # noqa: E402
 
 BINS = 256
 
@@ -172,18 +173,5 @@ def test_accuracy():
     assert worst <= 1
 
 
-def main():
-    tests = [(name, f) for name, f in sorted(globals().items()) if name.startswith("test_")]
-    failed = 0
-    for name, function in tests:
-        try:
-            function()
-            print("pass", name)
-        except AssertionError as error:
-            failed += 1
-            print("FAIL", name, error)
-    return 1 if failed else 0
-
-
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(run_tests(globals()))

@@ -12,8 +12,7 @@ import lpw_pvf_cases as cases  # noqa: E402
 import lpw_pvf_events as ev  # noqa: E402
 from lpw_pvf_model import (AmbiguousAccess, Block, TIME_CLOSE, make_track,  # noqa: E402
                            split_track)
-
-ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+from lpw_self_test import committed_cases_current, run_tests  # noqa: E402
 
 
 def one_event(block, words):
@@ -319,17 +318,7 @@ def test_reset_cuts_off_events():
 
 
 def test_committed_cases_current():
-    directory = os.path.join(ROOT, "dv", "tests", "cases")
-    with tempfile.TemporaryDirectory() as fresh:
-        for name, seed, build, size in cases.CASES:
-            case = cases.Case("pvf_" + name, seed, **size)
-            build(case)
-            case.finish(fresh)
-            for kind in ("stim.txt", "expect.txt"):
-                path = os.path.join(directory, case.name, kind)
-                assert os.path.exists(path), path
-                with open(path) as old, open(os.path.join(fresh, case.name, kind)) as new:
-                    assert old.read() == new.read(), path
+    committed_cases_current(cases, "pvf_")
 
 
 def test_split_track_round_trip():
@@ -341,18 +330,5 @@ def test_split_track_round_trip():
     assert word >> 60 == 0xA and (word >> 46) & 3 == 3
 
 
-def main():
-    tests = [(name, f) for name, f in sorted(globals().items()) if name.startswith("test_")]
-    failed = 0
-    for name, function in tests:
-        try:
-            function()
-            print("pass", name)
-        except AssertionError as error:
-            failed += 1
-            print("FAIL", name, error)
-    return 1 if failed else 0
-
-
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(run_tests(globals()))

@@ -16,8 +16,8 @@ from lpw_tau_model import (COUNTERS, ELECTRON, LATENCY_LIMIT, MUON, NEUTRAL_HADR
                            AmbiguousAccess, Block, balance_errors, default_config, dr2_of,
                            egress, event_starts, make_word, split_target_word, split_tau_word,
                            tau_word, wrap_dphi)
+from lpw_self_test import committed_cases_current, run_tests  # noqa: E402
 
-ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 CHARGED = 1
 
 
@@ -606,31 +606,8 @@ def test_reset_cuts_off_events():
 
 
 def test_committed_cases_current():
-    directory = os.path.join(ROOT, "dv", "tests", "cases")
-    with tempfile.TemporaryDirectory() as fresh:
-        for name, seed, build, size in cases.CASES:
-            case = cases.Case("tau_" + name, seed, **size)
-            build(case)
-            case.finish(fresh)
-            for kind in ("stim.txt", "expect.txt"):
-                path = os.path.join(directory, case.name, kind)
-                assert os.path.exists(path), path
-                with open(path) as old, open(os.path.join(fresh, case.name, kind)) as new:
-                    assert old.read() == new.read(), path
-
-
-def main():
-    tests = [(name, f) for name, f in sorted(globals().items()) if name.startswith("test_")]
-    failed = 0
-    for name, function in tests:
-        try:
-            function()
-            print("pass", name)
-        except AssertionError as error:
-            failed += 1
-            print("FAIL", name, error)
-    return 1 if failed else 0
+    committed_cases_current(cases, "tau_")
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(run_tests(globals()))
