@@ -1,17 +1,16 @@
-import copy
 import math
-from collections import deque
 
 import numpy as np
+
+from lpw_model_common import (ADDR_APPLY_EVENT, ADDR_ID, ADDR_STATUS, RegisterBlock,
+                              check_close, ingest_particles, output_beats)
+from lpw_model_common import egress as shared_egress
 
 SLOT_CYCLES = 86
 TIME_CLOSE = 85
 TIME_CLAIM = 180
 TIME_RETIRE = 181
 TIME_FIRST_OUT = 182
-WORD_MASK = (1 << 64) - 1
-COUNTER_MASK = 0xFFFFFFFF
-SEQ_MASK = 0xFFFF
 PHI_HALF_TURN = 720
 PHI_TURN = 1440
 ETA_MIN = -2048
@@ -21,22 +20,14 @@ PHI_UNIT = math.pi / 720
 
 ID_VALUE = 0x4C4A0100
 
-ADDR_ID = 0x000
-ADDR_CONTROL = 0x004
-ADDR_STATUS = 0x008
-ADDR_APPLY_EVENT = 0x00C
 ADDR_CONE_R2 = 0x010
 ADDR_SEED_PT = 0x014
 ADDR_CONSTITUENT_PT = 0x018
 ADDR_SNAPSHOT_SEQ = 0x118
-SNAPSHOT_SEQ_MASK = 0xFFFF
 CONE_R2_MASK = 0x1FFFF
 
 STAGED = (ADDR_CONE_R2, ADDR_SEED_PT, ADDR_CONSTITUENT_PT)
 READ_ONLY = (ADDR_ID, ADDR_STATUS, ADDR_APPLY_EVENT, ADDR_SNAPSHOT_SEQ)
-APPLY = 1
-CLEAR = 2
-SNAPSHOT = 4
 
 COUNTERS = {
     "EVENTS_IN": 0x100,
@@ -57,7 +48,6 @@ COUNTERS = {
 }
 COUNTER_AT = {address: name for name, address in COUNTERS.items()}
 DROP_DEPENDENT = {"EVENTS_OUT", "EVENTS_DROPPED", "JETS_SENT", "JETS_DROPPED"}
-SNAPSHOT_MODES = ("snap", "clear", "zero", "hold")
 
 # wrap direction of a particle's dphi to its seed
 WRAP_NONE = 0
@@ -66,10 +56,6 @@ WRAP_DOWN = -1
 
 # reciprocal of the centre of each of the 512 intervals of a leading-one normalization
 RECIP = [(2**27 + 1025 + 2 * f) // (2 * (1025 + 2 * f)) for f in range(512)]
-
-
-class AmbiguousAccess(Exception):
-    """the outcome of an access depends on timing that the stimulus does not fix"""
 
 
 def default_config():
@@ -110,42 +96,8 @@ def wrap_difference(value):
     return (value + PHI_HALF_TURN) % PHI_TURN - PHI_HALF_TURN
 
 
-def beat_words(data):
-    return [word for word in (data & WORD_MASK, data >> 64) if word & 0xFFFF]
-
-
-def beat_cycles(beats):
-    """cycle of every beat in its event's timeline, which no backpressure moves"""
-    cycles = []
-    cycle = 0
-    for number, (idle, _, _) in enumerate(beats):
-        if number > 0:
-            cycle += idle + 1
-        cycles.append(cycle)
-    return cycles
-
-
 def ingest(beats):
-    """particles of one event's beats in arrival order, its close and its discarded beats"""
-    particles = []
-    discarded = []
-    closed = False
-    last_cycle = 0
-    for number, (cycle, (_, last, data)) in enumerate(zip(beat_cycles(beats), beats)):
-        last_cycle = cycle
-        words = beat_words(data)
-        if cycle > TIME_CLOSE:
-            discarded.append((number, len(words)))
-        else:
-            for word in words:
-                fields = split_word(word)
-                fields["arrival"] = len(particles)
-                particles.append(fields)
-        if last:
-            closed = number == len(beats) - 1
-            break
-    return {"particles": particles, "discarded": discarded, "closed": closed,
-            "last_cycle": last_cycle, "overlong": last_cycle > TIME_CLOSE}
+    return ingest_particles(beats, split_word, TIME_CLOSE)
 
 
 def keep(particles, cfg, candidates):
@@ -289,46 +241,20 @@ def cluster_event(particles, cfg, candidates, jets):
             "clustered": clustered, "unclustered": len(kept) - clustered}
 
 
-def output_beats(words, tuser):
-    return [(words[i] | words[i + 1] << 64, tuser) for i in range(0, len(words), 2)]
-
-
 def egress(starts, beats, ready, limit=1000000):
-    """handshake cycles of every event's beats for a consumer ready where ready(cycle) holds,
-    with None for an event dropped at its claim, given the clk cycle of each event's cycle 0"""
-    order = sorted(range(len(starts)), key=lambda i: starts[i])
-    claims = deque((starts[i] + TIME_CLAIM, i) for i in order)
-    result = [None] * len(starts)
-    queue = deque()
-    presented = None
-    last_taken = -1
-    if not claims:
-        return result
-    cycle = claims[0][0]
-    while claims or queue:
-        if cycle > limit:
-            raise ValueError("the output did not drain by cycle %d" % limit)
-        if queue:
-            head = queue[0]
-            if presented is None:
-                presented = max(starts[head] + TIME_FIRST_OUT, last_taken + 1)
-            if cycle >= presented and ready(cycle):
-                result[head].append(cycle)
-                if len(result[head]) == beats:
-                    queue.popleft()
-                    last_taken = cycle
-                    presented = None
-        if claims and claims[0][0] == cycle:
-            _, event = claims.popleft()
-            if len(queue) < 2:
-                queue.append(event)
-                result[event] = []
-        cycle += 1
-    return result
+    return shared_egress(starts, beats, ready, TIME_CLAIM, TIME_FIRST_OUT, limit)
 
 
-class Block:
+class Block(RegisterBlock):
     """transaction model of the seeded-cone jet finder, one call per stimulus record"""
+
+    default_config = staticmethod(default_config)
+    counter_names = COUNTERS
+    counter_at = COUNTER_AT
+    staged_addresses = STAGED
+    read_only = READ_ONLY
+    id_value = ID_VALUE
+    snapshot_seq_address = ADDR_SNAPSHOT_SEQ
 
     def __init__(self, candidates=128, jets=16):
         if candidates not in (32, 64, 128):
@@ -339,57 +265,6 @@ class Block:
         self.jets = jets
         self.reset_core()
 
-    def reset_core(self):
-        self.seq = 0
-        self.staged = default_config()
-        self.active = default_config()
-        self.pending = False
-        self.apply_seq = 0
-        self.applied = False
-        self.counters = dict.fromkeys(COUNTERS, 0)
-        self.counters_known = True
-        self.counter_regs = dict.fromkeys(COUNTERS, 0)
-        self.counter_regs_known = True
-        self.snapshot_seq = 0
-        self.drained = True
-
-    def reset_apb(self):
-        pass
-
-    def drain(self):
-        self.drained = True
-
-    def count(self, name, amount=1):
-        self.counters[name] = (self.counters[name] + amount) & COUNTER_MASK
-
-    def snapshot_in_traffic(self, mode):
-        """a snapshot or clear whose edge the stimulus does not fix"""
-        if mode not in SNAPSHOT_MODES:
-            raise ValueError("unknown snapshot mode " + mode)
-        if mode in ("snap", "clear"):
-            self.counter_regs_known = False
-            self.snapshot_seq = (self.snapshot_seq + 1) & SNAPSHOT_SEQ_MASK
-        if mode in ("clear", "zero"):
-            self.counters_known = False
-
-    def _require_drained(self, what):
-        if not self.drained:
-            raise AmbiguousAccess(what + " while events may still be in progress")
-
-    @staticmethod
-    def _kind(address):
-        if address & 3:
-            return None
-        if address == ADDR_CONTROL:
-            return "control"
-        if address in STAGED:
-            return "staged"
-        if address in READ_ONLY:
-            return "ro"
-        if address in COUNTER_AT:
-            return "counter"
-        return None
-
     def _staged_read(self, address):
         if address == ADDR_CONE_R2:
             return self.staged["cone_r2"]
@@ -397,82 +272,29 @@ class Block:
             return self.staged["seed_pt"]
         return self.staged["constituent_pt"]
 
-    # APB accesses
-
-    def apb_write(self, address, data):
-        """returns pslverr"""
-        data &= 0xFFFFFFFF
-        kind = self._kind(address)
-        if kind in (None, "ro", "counter"):
-            return 1
-        if kind == "control":
-            if data & APPLY and self.pending:
-                return 1
-            if data & SNAPSHOT:
-                self._require_drained("a counter snapshot")
-                self.counter_regs = dict(self.counters)
-                self.counter_regs_known = self.counters_known
-                self.snapshot_seq = (self.snapshot_seq + 1) & SNAPSHOT_SEQ_MASK
-            if data & CLEAR:
-                self._require_drained("a counter clear")
-                self.counters = dict.fromkeys(COUNTERS, 0)
-                self.counters_known = True
-            if data & APPLY:
-                self.pending = True
-            return 0
-        if self.pending:
-            return 1
+    def _staged_refused(self, address, data):
         if address == ADDR_CONE_R2:
-            if not data & CONE_R2_MASK:
-                return 1
+            return not data & CONE_R2_MASK
+        if address == ADDR_SEED_PT:
+            return not data & 0xFFFF
+        return False
+
+    def _staged_write(self, address, data):
+        if address == ADDR_CONE_R2:
             self.staged["cone_r2"] = data & CONE_R2_MASK
         elif address == ADDR_SEED_PT:
-            if not data & 0xFFFF:
-                return 1
             self.staged["seed_pt"] = data & 0xFFFF
         else:
             self.staged["constituent_pt"] = data & 0xFFFF
-        return 0
-
-    def apb_read(self, address):
-        """returns (prdata, pslverr)"""
-        kind = self._kind(address)
-        if kind is None or kind == "control":
-            return 0, 1
-        if kind == "staged":
-            return self._staged_read(address), 0
-        if address == ADDR_ID:
-            return ID_VALUE, 0
-        if address == ADDR_STATUS:
-            return int(self.pending), 0
-        if address == ADDR_APPLY_EVENT:
-            return self.apply_seq | int(self.applied) << 16, 0
-        if address == ADDR_SNAPSHOT_SEQ:
-            return self.snapshot_seq, 0
-        if not self.counter_regs_known:
-            raise AmbiguousAccess("counter registers read after a snapshot in traffic")
-        return self.counter_regs[COUNTER_AT[address]], 0
 
     # events
 
     def event(self, beats, complete=True, dropped=False):
         """one input event; returns its result, or None for an event cut off by a reset"""
-        seq = self.seq
-        self.seq = (self.seq + 1) & SEQ_MASK
-        self.drained = False
-        if self.pending:
-            self.active = copy.deepcopy(self.staged)
-            self.pending = False
-            self.apply_seq = seq
-            self.applied = True
-        cfg = copy.deepcopy(self.active)
+        seq, cfg = self._start_event()
         parsed = ingest(beats)
-        if not complete:
-            if parsed["last_cycle"] > TIME_CLOSE or any(last for _, last, _ in beats):
-                raise ValueError("an event cut off by a reset must end before its forced close")
+        if not check_close(parsed, beats, complete, TIME_CLOSE):
             return None
-        if not parsed["closed"]:
-            raise ValueError("an event must end with its one tlast beat")
 
         done = cluster_event(parsed["particles"], cfg, self.candidates, self.jets)
         for _, amount in parsed["discarded"]:

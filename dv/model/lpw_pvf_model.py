@@ -1,21 +1,14 @@
-import copy
-
 import lpw_pvf_arith as arith
+from lpw_model_common import (ADDR_APPLY_EVENT, ADDR_ID, ADDR_STATUS, RegisterBlock,
+                              beat_cycles, beat_words, check_close)
 
 SLOT_CYCLES = 86
 TIME_CLOSE = 85
 TIME_RETIRE = 166
-WORD_MASK = (1 << 64) - 1
-COUNTER_MASK = 0xFFFFFFFF
-SEQ_MASK = 0xFFFF
 PV_BIT = 42
 
 ID_VALUE = 0x4C560100
 
-ADDR_ID = 0x000
-ADDR_CONTROL = 0x004
-ADDR_STATUS = 0x008
-ADDR_APPLY_EVENT = 0x00C
 ADDR_HIST = 0x010
 ADDR_WINDOW = 0x014
 ADDR_TRACK_CUT = 0x018
@@ -30,15 +23,11 @@ ADDR_VERTEX_EVENT = 0x040
 ADDR_VERTEX = 0x044
 ADDR_VERTEX_SUM = 0x048
 ADDR_SNAPSHOT_SEQ = 0x118
-SNAPSHOT_SEQ_MASK = 0xFFFF
 
 STAGED = (ADDR_HIST, ADDR_WINDOW, ADDR_TRACK_CUT, ADDR_PT_SATURATION, ADDR_MIN_SUM,
           ADDR_REGIONS, ADDR_ETA_BOUND01, ADDR_ETA_BOUND2, ADDR_DZ_CUT01, ADDR_DZ_CUT23)
 READ_ONLY = (ADDR_ID, ADDR_STATUS, ADDR_APPLY_EVENT, ADDR_VERTEX_EVENT, ADDR_VERTEX,
              ADDR_VERTEX_SUM, ADDR_SNAPSHOT_SEQ)
-APPLY = 1
-CLEAR = 2
-SNAPSHOT = 4
 
 COUNTERS = {
     "EVENTS_IN": 0x100,
@@ -58,11 +47,6 @@ COUNTERS = {
 }
 COUNTER_AT = {address: name for name, address in COUNTERS.items()}
 DROP_DEPENDENT = {"EVENTS_OUT", "EVENTS_DROPPED", "TRACKS_SENT", "TRACKS_DROPPED"}
-SNAPSHOT_MODES = ("snap", "clear", "zero", "hold")
-
-
-class AmbiguousAccess(Exception):
-    """the outcome of an access depends on timing that the stimulus does not fix"""
 
 
 def default_config():
@@ -88,21 +72,6 @@ def split_track(word):
             "z0": signed(word >> 48, 12), "word": word}
 
 
-def beat_tracks(data):
-    return [word for word in (data & WORD_MASK, data >> 64) if word & 0xFFFF]
-
-
-def beat_cycles(beats):
-    """cycle of every beat in its event's timeline, which no backpressure moves"""
-    cycles = []
-    cycle = 0
-    for number, (idle, _, _) in enumerate(beats):
-        if number > 0:
-            cycle += idle + 1
-        cycles.append(cycle)
-    return cycles
-
-
 def ingest(beats, tracks):
     """stored tracks, flags, counts and discarded beats of one event's beats"""
     stored = []
@@ -113,7 +82,7 @@ def ingest(beats, tracks):
     last_cycle = 0
     for number, (cycle, (_, last, data)) in enumerate(zip(beat_cycles(beats), beats)):
         last_cycle = cycle
-        words = beat_tracks(data)
+        words = beat_words(data)
         if cycle > TIME_CLOSE:
             discarded.append((number, len(words)))
         else:
@@ -161,8 +130,16 @@ def find_vertex(stored, cfg, bins):
             "z_float": z_float, "flags": flags}
 
 
-class Block:
+class Block(RegisterBlock):
     """transaction model of the primary-vertex finder, one call per stimulus record"""
+
+    default_config = staticmethod(default_config)
+    counter_names = COUNTERS
+    counter_at = COUNTER_AT
+    staged_addresses = STAGED
+    read_only = READ_ONLY
+    id_value = ID_VALUE
+    snapshot_seq_address = ADDR_SNAPSHOT_SEQ
 
     def __init__(self, tracks=128, bins=256):
         if tracks % 8 or not 16 <= tracks <= 128:
@@ -174,42 +151,8 @@ class Block:
         self.reset_core()
 
     def reset_core(self):
-        self.seq = 0
-        self.staged = default_config()
-        self.active = default_config()
-        self.pending = False
-        self.apply_seq = 0
-        self.applied = False
-        self.counters = dict.fromkeys(COUNTERS, 0)
-        self.counters_known = True
-        self.counter_regs = dict.fromkeys(COUNTERS, 0)
-        self.counter_regs_known = True
-        self.snapshot_seq = 0
+        super().reset_core()
         self.vertex_regs = (0, 0, 0)
-        self.drained = True
-
-    def reset_apb(self):
-        pass
-
-    def drain(self):
-        self.drained = True
-
-    def count(self, name, amount=1):
-        self.counters[name] = (self.counters[name] + amount) & COUNTER_MASK
-
-    def snapshot_in_traffic(self, mode):
-        """a snapshot or clear whose edge the stimulus does not fix"""
-        if mode not in SNAPSHOT_MODES:
-            raise ValueError("unknown snapshot mode " + mode)
-        if mode in ("snap", "clear"):
-            self.counter_regs_known = False
-            self.snapshot_seq = (self.snapshot_seq + 1) & SNAPSHOT_SEQ_MASK
-        if mode in ("clear", "zero"):
-            self.counters_known = False
-
-    def _require_drained(self, what):
-        if not self.drained:
-            raise AmbiguousAccess(what + " while events may still be in progress")
 
     # configuration registers
 
@@ -270,90 +213,18 @@ class Block:
             cfg["dz_cut"][2] = data & 0xFFFF
             cfg["dz_cut"][3] = (data >> 16) & 0xFFFF
 
-    @staticmethod
-    def _kind(address):
-        if address & 3:
-            return None
-        if address == ADDR_CONTROL:
-            return "control"
-        if address in STAGED:
-            return "staged"
-        if address in READ_ONLY:
-            return "ro"
-        if address in COUNTER_AT:
-            return "counter"
-        return None
-
-    # APB accesses
-
-    def apb_write(self, address, data):
-        """returns pslverr"""
-        data &= 0xFFFFFFFF
-        kind = self._kind(address)
-        if kind in (None, "ro", "counter"):
-            return 1
-        if kind == "control":
-            if data & APPLY and self.pending:
-                return 1
-            if data & SNAPSHOT:
-                self._require_drained("a counter snapshot")
-                self.counter_regs = dict(self.counters)
-                self.counter_regs_known = self.counters_known
-                self.snapshot_seq = (self.snapshot_seq + 1) & SNAPSHOT_SEQ_MASK
-            if data & CLEAR:
-                self._require_drained("a counter clear")
-                self.counters = dict.fromkeys(COUNTERS, 0)
-                self.counters_known = True
-            if data & APPLY:
-                self.pending = True
-            return 0
-        if self.pending or self._staged_refused(address, data):
-            return 1
-        self._staged_write(address, data)
-        return 0
-
-    def apb_read(self, address):
-        """returns (prdata, pslverr)"""
-        kind = self._kind(address)
-        if kind is None or kind == "control":
-            return 0, 1
-        if kind == "staged":
-            return self._staged_read(address), 0
-        if address == ADDR_ID:
-            return ID_VALUE, 0
-        if address == ADDR_STATUS:
-            return int(self.pending), 0
-        if address == ADDR_APPLY_EVENT:
-            return self.apply_seq | int(self.applied) << 16, 0
-        if address == ADDR_SNAPSHOT_SEQ:
-            return self.snapshot_seq, 0
-        if address in (ADDR_VERTEX_EVENT, ADDR_VERTEX, ADDR_VERTEX_SUM):
-            self._require_drained("a vertex register read")
-            return self.vertex_regs[(address - ADDR_VERTEX_EVENT) >> 2], 0
-        if not self.counter_regs_known:
-            raise AmbiguousAccess("counter registers read after a snapshot in traffic")
-        return self.counter_regs[COUNTER_AT[address]], 0
+    def _status_read(self, address):
+        self._require_drained("a vertex register read")
+        return self.vertex_regs[(address - ADDR_VERTEX_EVENT) >> 2]
 
     # events
 
     def event(self, beats, complete=True):
         """one input event; returns its result, or None for an event cut off by a reset"""
-        seq = self.seq
-        self.seq = (self.seq + 1) & SEQ_MASK
-        self.drained = False
-        if self.pending:
-            self.active = copy.deepcopy(self.staged)
-            self.pending = False
-            self.apply_seq = seq
-            self.applied = True
-        cfg = copy.deepcopy(self.active)
+        seq, cfg = self._start_event()
         parsed = ingest(beats, self.tracks)
-        if not complete:
-            if parsed["last_cycle"] > TIME_CLOSE or any(last for _, last, _ in beats):
-                raise ValueError("an event cut off by a reset must end before its forced close")
+        if not check_close(parsed, beats, complete, TIME_CLOSE):
             return None
-        if not parsed["closed"]:
-            raise ValueError("an event must end with its one tlast beat")
 
         found = find_vertex(parsed["stored"], cfg, self.bins)
         vertex = found["vertex"]

@@ -1,7 +1,11 @@
 import math
-from collections import deque
 
 import numpy as np
+
+from lpw_model_common import (ADDR_APPLY_EVENT, ADDR_ID, ADDR_STATUS, COUNTER_MASK,
+                              RegisterBlock, beat_cycles, check_close, ingest_particles,
+                              output_beats)
+from lpw_model_common import egress as shared_egress
 
 SLOT_CYCLES = 86
 TIME_CLOSE = 85
@@ -10,10 +14,7 @@ TIME_CLAIM = 172
 TIME_RETIRE = 173
 TIME_FIRST_OUT = 174
 LATENCY_LIMIT = 180
-WORD_MASK = (1 << 64) - 1
 PARTICLE_MASK = (1 << 43) - 1
-COUNTER_MASK = 0xFFFFFFFF
-SEQ_MASK = 0xFFFF
 PHI_HALF_TURN = 720
 PHI_TURN = 1440
 ETA_MIN = -2048
@@ -37,10 +38,6 @@ GROUP_OF_TYPE = {ELECTRON: "electron", MUON: "muon", PHOTON: "photon"}
 
 ID_VALUE = 0x4C540100
 
-ADDR_ID = 0x000
-ADDR_CONTROL = 0x004
-ADDR_STATUS = 0x008
-ADDR_APPLY_EVENT = 0x00C
 ADDR_PARTICLE_PT = 0x010
 ADDR_SEED_TYPES = 0x014
 ADDR_SEED_PT = 0x018
@@ -49,17 +46,12 @@ ADDR_TAU_OUTER = 0x020
 ADDR_TAU_FRACTION = 0x024
 GROUP_BASE = {"electron": 0x030, "muon": 0x040, "photon": 0x050}
 ADDR_SNAPSHOT_SEQ = 0x114
-SNAPSHOT_SEQ_MASK = 0xFFFF
 
 PT_MASK = 0xFFFF
 RADIUS_MASK = 0x1FFFF
 FRACTION_MASK = 0xFF
 SEED_TYPES_MASK = 0x3E
 ENABLE_BIT = 16
-
-APPLY = 1
-CLEAR = 2
-SNAPSHOT = 4
 
 
 def staged_layout():
@@ -98,7 +90,6 @@ COUNTERS = {name: 0x100 + 4 * slot for slot, name in enumerate(SLOT_NAMES)
 COUNTER_AT = {address: name for name, address in COUNTERS.items()}
 DROP_DEPENDENT = {"EVENTS_OUT", "EVENTS_DROPPED", "TAUS_SENT", "TAUS_DROPPED", "TARGETS_SENT",
                   "TARGETS_DROPPED"}
-SNAPSHOT_MODES = ("snap", "clear", "zero", "hold")
 
 # every snapshot holds these, modulo 2^32
 BALANCES = (
@@ -109,10 +100,6 @@ BALANCES = (
     ("TAUS", ("TAUS_SENT", "TAUS_DROPPED")),
     ("TARGETS_IN", ("TARGETS_TRUNCATED", "TARGETS_SENT", "TARGETS_DROPPED")),
 )
-
-
-class AmbiguousAccess(Exception):
-    """the outcome of an access depends on timing that the stimulus does not fix"""
 
 
 def default_config():
@@ -186,42 +173,8 @@ def dr2_of(centre, particle):
     return deta * deta + dphi * dphi
 
 
-def beat_words(data):
-    return [word for word in (data & WORD_MASK, data >> 64) if word & 0xFFFF]
-
-
-def beat_cycles(beats):
-    """cycle of every beat in its event's timeline, which no backpressure moves"""
-    cycles = []
-    cycle = 0
-    for number, (idle, _, _) in enumerate(beats):
-        if number > 0:
-            cycle += idle + 1
-        cycles.append(cycle)
-    return cycles
-
-
 def ingest(beats):
-    """particles of one event's beats in arrival order, its close and its discarded beats"""
-    particles = []
-    discarded = []
-    closed = False
-    last_cycle = 0
-    for number, (cycle, (_, last, data)) in enumerate(zip(beat_cycles(beats), beats)):
-        last_cycle = cycle
-        words = beat_words(data)
-        if cycle > TIME_CLOSE:
-            discarded.append((number, len(words)))
-        else:
-            for word in words:
-                fields = split_word(word)
-                fields["arrival"] = len(particles)
-                particles.append(fields)
-        if last:
-            closed = number == len(beats) - 1
-            break
-    return {"particles": particles, "discarded": discarded, "closed": closed,
-            "last_cycle": last_cycle, "overlong": last_cycle > TIME_CLOSE}
+    return ingest_particles(beats, split_word, TIME_CLOSE)
 
 
 def store(particles, cfg, capacity):
@@ -455,10 +408,6 @@ def find_event(particles, cfg, capacity, list_size):
             "words": tau_words + target_words}
 
 
-def output_beats(words, tuser):
-    return [(words[i] | words[i + 1] << 64, tuser) for i in range(0, len(words), 2)]
-
-
 def balance_errors(counters):
     """the balances that a set of counter values breaks, as text"""
     errors = []
@@ -469,38 +418,7 @@ def balance_errors(counters):
 
 
 def egress(starts, beats, ready, limit=1000000):
-    """handshake cycles of every event's beats for a consumer ready where ready(cycle) holds,
-    with None for an event dropped at its claim, given the clk cycle of each event's cycle 0"""
-    order = sorted(range(len(starts)), key=lambda i: starts[i])
-    claims = deque((starts[i] + TIME_CLAIM, i) for i in order)
-    result = [None] * len(starts)
-    queue = deque()
-    presented = None
-    last_taken = -1
-    if not claims:
-        return result
-    cycle = claims[0][0]
-    while claims or queue:
-        if cycle > limit:
-            raise ValueError("the output did not drain by cycle %d" % limit)
-        if queue:
-            head = queue[0]
-            if presented is None:
-                presented = max(starts[head] + TIME_FIRST_OUT, last_taken + 1)
-            if cycle >= presented and ready(cycle):
-                result[head].append(cycle)
-                if len(result[head]) == beats:
-                    queue.popleft()
-                    last_taken = cycle
-                    presented = None
-        # a slot freed by a last beat taken in the claim cycle is free for the claim
-        if claims and claims[0][0] == cycle:
-            _, event = claims.popleft()
-            if len(queue) < 2:
-                queue.append(event)
-                result[event] = []
-        cycle += 1
-    return result
+    return shared_egress(starts, beats, ready, TIME_CLAIM, TIME_FIRST_OUT, limit)
 
 
 def event_starts(events):
@@ -517,8 +435,16 @@ def event_starts(events):
     return starts
 
 
-class Block:
+class Block(RegisterBlock):
     """transaction model of the tau and isolation engine, one call per stimulus record"""
+
+    default_config = staticmethod(default_config)
+    counter_names = COUNTERS
+    counter_at = COUNTER_AT
+    staged_addresses = STAGED
+    read_only = READ_ONLY
+    id_value = ID_VALUE
+    snapshot_seq_address = ADDR_SNAPSHOT_SEQ
 
     def __init__(self, particles=128, list_size=16):
         if particles not in (32, 64, 128):
@@ -529,128 +455,21 @@ class Block:
         self.list_size = list_size
         self.reset_core()
 
-    def reset_core(self):
-        self.seq = 0
-        self.staged = default_config()
-        self.active = default_config()
-        self.pending = False
-        self.apply_seq = 0
-        self.applied = False
-        self.counters = dict.fromkeys(COUNTERS, 0)
-        self.counters_known = True
-        self.counter_regs = dict.fromkeys(COUNTERS, 0)
-        self.counter_regs_known = True
-        self.snapshot_seq = 0
-        self.drained = True
-
-    def reset_apb(self):
-        pass
-
-    def drain(self):
-        self.drained = True
-
-    def count(self, name, amount=1):
-        self.counters[name] = (self.counters[name] + amount) & COUNTER_MASK
-
-    def snapshot_in_traffic(self, mode):
-        """a snapshot or clear whose edge the stimulus does not fix"""
-        if mode not in SNAPSHOT_MODES:
-            raise ValueError("unknown snapshot mode " + mode)
-        if mode in ("snap", "clear"):
-            self.counter_regs_known = False
-            self.snapshot_seq = (self.snapshot_seq + 1) & SNAPSHOT_SEQ_MASK
-        if mode in ("clear", "zero"):
-            self.counters_known = False
-
-    def _require_drained(self, what):
-        if not self.drained:
-            raise AmbiguousAccess(what + " while events may still be in progress")
-
-    @staticmethod
-    def _kind(address):
-        if address & 3:
-            return None
-        if address == ADDR_CONTROL:
-            return "control"
-        if address in STAGED_LAYOUT:
-            return "staged"
-        if address in READ_ONLY:
-            return "ro"
-        if address in COUNTER_AT:
-            return "counter"
-        return None
-
     def _staged_read(self, address):
         return sum(self.staged[name] << shift for name, shift, _ in STAGED_LAYOUT[address])
 
-    # APB accesses
-
-    def apb_write(self, address, data):
-        """returns pslverr"""
-        data &= 0xFFFFFFFF
-        kind = self._kind(address)
-        if kind in (None, "ro", "counter"):
-            return 1
-        if kind == "control":
-            if data & APPLY and self.pending:
-                return 1
-            if data & SNAPSHOT:
-                self._require_drained("a counter snapshot")
-                self.counter_regs = dict(self.counters)
-                self.counter_regs_known = self.counters_known
-                self.snapshot_seq = (self.snapshot_seq + 1) & SNAPSHOT_SEQ_MASK
-            if data & CLEAR:
-                self._require_drained("a counter clear")
-                self.counters = dict.fromkeys(COUNTERS, 0)
-                self.counters_known = True
-            if data & APPLY:
-                self.pending = True
-            return 0
-        if self.pending:
-            return 1
+    def _staged_write(self, address, data):
         for name, shift, mask in STAGED_LAYOUT[address]:
             self.staged[name] = (data >> shift) & mask
-        return 0
-
-    def apb_read(self, address):
-        """returns (prdata, pslverr)"""
-        kind = self._kind(address)
-        if kind is None or kind == "control":
-            return 0, 1
-        if kind == "staged":
-            return self._staged_read(address), 0
-        if address == ADDR_ID:
-            return ID_VALUE, 0
-        if address == ADDR_STATUS:
-            return int(self.pending), 0
-        if address == ADDR_APPLY_EVENT:
-            return self.apply_seq | int(self.applied) << 16, 0
-        if address == ADDR_SNAPSHOT_SEQ:
-            return self.snapshot_seq, 0
-        if not self.counter_regs_known:
-            raise AmbiguousAccess("counter registers read after a snapshot in traffic")
-        return self.counter_regs[COUNTER_AT[address]], 0
 
     # events
 
     def event(self, beats, complete=True, dropped=False):
         """one input event; returns its result, or None for an event cut off by a reset"""
-        seq = self.seq
-        self.seq = (self.seq + 1) & SEQ_MASK
-        self.drained = False
-        if self.pending:
-            self.active = dict(self.staged)
-            self.pending = False
-            self.apply_seq = seq
-            self.applied = True
-        cfg = dict(self.active)
+        seq, cfg = self._start_event()
         parsed = ingest(beats)
-        if not complete:
-            if parsed["last_cycle"] > TIME_CLOSE or any(last for _, last, _ in beats):
-                raise ValueError("an event cut off by a reset must end before its forced close")
+        if not check_close(parsed, beats, complete, TIME_CLOSE):
             return None
-        if not parsed["closed"]:
-            raise ValueError("an event must end with its one tlast beat")
 
         done = find_event(parsed["particles"], cfg, self.particles, self.list_size)
         answer = float_event(parsed["particles"], cfg, self.particles, self.list_size)

@@ -11,8 +11,9 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import lpw_jet_cases as cases  # noqa: E402
 from lpw_case_io import SWEEP_LEAD  # noqa: E402
 import lpw_jet_events as ev  # noqa: E402
-from lpw_jet_model import (RECIP, TIME_CLOSE, AmbiguousAccess, Block, egress,  # noqa: E402
-                           jet_word, make_word, split_jet_word, wrap_difference)
+from lpw_jet_model import (RECIP, TIME_CLOSE, Block, egress, jet_word, make_word,  # noqa: E402
+                           split_jet_word, wrap_difference)
+from lpw_model_common import AmbiguousAccess  # noqa: E402
 from lpw_self_test import committed_cases_current, run_tests  # noqa: E402
 
 

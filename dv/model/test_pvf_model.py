@@ -10,8 +10,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import lpw_pvf_cases as cases  # noqa: E402
 import lpw_pvf_events as ev  # noqa: E402
-from lpw_pvf_model import (AmbiguousAccess, Block, TIME_CLOSE, make_track,  # noqa: E402
-                           split_track)
+from lpw_model_common import AmbiguousAccess  # noqa: E402
+from lpw_pvf_model import Block, TIME_CLOSE, make_track, split_track  # noqa: E402
 from lpw_self_test import committed_cases_current, run_tests  # noqa: E402
 
 

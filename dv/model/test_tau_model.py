@@ -11,11 +11,11 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import lpw_tau_cases as cases  # noqa: E402
 import lpw_tau_events as ev  # noqa: E402
 from lpw_case_io import SWEEP_LEAD  # noqa: E402
+from lpw_model_common import AmbiguousAccess  # noqa: E402
 from lpw_tau_model import (COUNTERS, ELECTRON, LATENCY_LIMIT, MUON, NEUTRAL_HADRON,  # noqa: E402
-                           PHI_UNIT, PHOTON, SLOT_CYCLES, TIME_CLOSE, TIME_FIRST_OUT,
-                           AmbiguousAccess, Block, balance_errors, default_config, dr2_of,
-                           egress, event_starts, make_word, split_target_word, split_tau_word,
-                           tau_word, wrap_dphi)
+                           PHI_UNIT, PHOTON, SLOT_CYCLES, TIME_CLOSE, TIME_FIRST_OUT, Block,
+                           balance_errors, default_config, dr2_of, egress, event_starts,
+                           make_word, split_target_word, split_tau_word, tau_word, wrap_dphi)
 from lpw_self_test import committed_cases_current, run_tests  # noqa: E402
 
 CHARGED = 1
