@@ -5,6 +5,8 @@ from collections import namedtuple
 
 import numpy as np
 
+from lpw_model_common import ADDR_ID, ADDR_STATUS
+
 APPLY = 1
 CLEAR = 2
 SNAPSHOT = 4
@@ -385,6 +387,61 @@ def snapshot_reset_scenario(case, traffic, idle_limit, sequence_name="SNAPSHOT_S
 
 # apply and snapshot timing sweeps of the streaming blocks: words(case, count) gives an event
 # that both settings of changes tell apart
+
+def pending_apply_scenario(case, staged, traffic, readback, retune):
+    """staged writes and a second apply refused while an apply waits for its event; readback
+    is a staged register read after the control writes, and retune the (address, value) write
+    applied after the traffic"""
+    regs = case.regs
+    case.read(ADDR_STATUS)
+    case.read(regs.apply_event)
+    for address in staged:
+        case.write(address, 0x3, 1)
+    case.apply(1)
+    case.write(regs.control, APPLY | CLEAR | SNAPSHOT, 1)
+    case.read(regs.snapshot_seq)
+    case.write(regs.control, 0, 0)
+    case.write(regs.control, CLEAR, 0)
+    case.write(regs.control, 0xFFFFFFF8, 0)
+    case.read(readback)
+    case.read(ADDR_STATUS)
+    for _ in range(3):
+        traffic()
+    case.read(ADDR_STATUS)
+    case.read(regs.apply_event)
+    address, value = retune
+    case.write(address, value, 0)
+    case.apply()
+    traffic()
+    case.read(regs.apply_event)
+    case.read(address)
+
+
+def counter_readback(case, traffic, input_counter, drain_first=True):
+    """every counter through a snapshot and a clear, with SNAPSHOT_SEQ and ID read back"""
+    regs = case.regs
+    case.comment("counters through a snapshot, a clear, and SNAPSHOT_SEQ")
+    if drain_first:
+        case.drain()
+    case.snapshot()
+    for address in regs.counters.values():
+        case.read(address, allow_drop_dependent=True)
+    case.read(regs.snapshot_seq)
+    case.write(regs.control, CLEAR, 0)
+    case.read(regs.counters["EVENTS_IN"])
+    case.snapshot()
+    case.read(regs.counters["EVENTS_IN"])
+    case.read(regs.snapshot_seq)
+    traffic()
+    case.drain()
+    case.snapshot(clear=True)
+    for address in regs.counters.values():
+        case.read(address, allow_drop_dependent=True)
+    case.snapshot()
+    case.read(regs.counters[input_counter])
+    case.read(regs.snapshot_seq)
+    case.read(ADDR_ID)
+
 
 def first_beat_sweep(case, words, changes):
     case.comment("applies from before to after the first beat of the event after them")

@@ -5,8 +5,8 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import lpw_jet_events as ev  # noqa: E402
-from lpw_case_io import (APPLY, CLEAR, SNAPSHOT, Registers, StreamCase,  # noqa: E402
-                         first_beat_sweep, last_beat_sweep, retire_edge_sweep, run_cases,
+from lpw_case_io import (Registers, StreamCase, counter_readback, first_beat_sweep,  # noqa: E402
+                         last_beat_sweep, pending_apply_scenario, retire_edge_sweep, run_cases,
                          snapshot_reset_scenario, snapshot_scenario)
 from lpw_jet_model import (ADDR_CONE_R2, ADDR_CONSTITUENT_PT, ADDR_SEED_PT,  # noqa: E402
                            ADDR_SNAPSHOT_SEQ, COUNTERS, DROP_DEPENDENT, SLOT_CYCLES, STAGED,
@@ -536,48 +536,10 @@ def case_regs(case):
 
     case.comment("a sane configuration, then a pending apply refuses staged writes")
     case.configure(cone_r2=cone_r2_of(0.7), seed_pt=48, constituent_pt=6)
-    case.read(ADDR_STATUS)
-    case.read(ADDR_APPLY_EVENT)
-    for address in STAGED:
-        case.write(address, 0x3, 1)
-    case.apply(1)
-    case.write(ADDR_CONTROL, APPLY | CLEAR | SNAPSHOT, 1)
-    case.read(ADDR_SNAPSHOT_SEQ)
-    case.write(ADDR_CONTROL, 0, 0)
-    case.write(ADDR_CONTROL, CLEAR, 0)
-    case.write(ADDR_CONTROL, 0xFFFFFFF8, 0)
-    case.read(ADDR_CONE_R2)
-    case.read(ADDR_STATUS)
-    for _ in range(3):
-        case.event(physics_words(case, 60))
-    case.read(ADDR_STATUS)
-    case.read(ADDR_APPLY_EVENT)
-    case.write(ADDR_SEED_PT, 30, 0)
-    case.apply()
-    case.event(physics_words(case, 60))
-    case.read(ADDR_APPLY_EVENT)
-    case.read(ADDR_SEED_PT)
+    pending_apply_scenario(case, STAGED, lambda: case.event(physics_words(case, 60)),
+                           ADDR_CONE_R2, (ADDR_SEED_PT, 30))
 
-    case.comment("counters through a snapshot, a clear, and SNAPSHOT_SEQ")
-    case.drain()
-    case.snapshot()
-    for address in COUNTERS.values():
-        case.read(address, allow_drop_dependent=True)
-    case.read(ADDR_SNAPSHOT_SEQ)
-    case.write(ADDR_CONTROL, CLEAR, 0)
-    case.read(COUNTERS["EVENTS_IN"])
-    case.snapshot()
-    case.read(COUNTERS["EVENTS_IN"])
-    case.read(ADDR_SNAPSHOT_SEQ)
-    case.event(physics_words(case, 60))
-    case.drain()
-    case.snapshot(clear=True)
-    for address in COUNTERS.values():
-        case.read(address, allow_drop_dependent=True)
-    case.snapshot()
-    case.read(COUNTERS["PARTICLES_IN"])
-    case.read(ADDR_SNAPSHOT_SEQ)
-    case.read(ADDR_ID)
+    counter_readback(case, lambda: case.event(physics_words(case, 60)), "PARTICLES_IN")
 
 
 def case_resets(case):

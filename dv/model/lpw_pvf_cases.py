@@ -9,8 +9,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import lpw_pvf_arith as arith  # noqa: E402
 import lpw_pvf_events as ev  # noqa: E402
 from lpw_case_io import (APPLY, CLEAR, SNAPSHOT, Registers, StreamCase,  # noqa: E402
-                         first_beat_sweep, last_beat_sweep, retire_edge_sweep, run_cases,
-                         snapshot_reset_scenario, snapshot_scenario)
+                         counter_readback, first_beat_sweep, last_beat_sweep, retire_edge_sweep,
+                         run_cases, snapshot_reset_scenario, snapshot_scenario)
 from lpw_model_common import (ADDR_APPLY_EVENT, ADDR_CONTROL, ADDR_ID, ADDR_STATUS,  # noqa: E402
                               SEQ_MASK, beat_cycles)
 from lpw_pvf_model import (ADDR_DZ_CUT01, ADDR_DZ_CUT23, ADDR_ETA_BOUND01,  # noqa: E402
@@ -542,25 +542,8 @@ def case_regs(case):
     case.read(ADDR_VERTEX)
     case.read(ADDR_VERTEX_SUM)
 
-    case.comment("counters through a snapshot, a clear, and SNAPSHOT_SEQ")
-    case.snapshot()
-    for address in COUNTERS.values():
-        case.read(address, allow_drop_dependent=True)
-    case.read(ADDR_SNAPSHOT_SEQ)
-    case.write(ADDR_CONTROL, CLEAR, 0)
-    case.read(COUNTERS["EVENTS_IN"])
-    case.snapshot()
-    case.read(COUNTERS["EVENTS_IN"])
-    case.read(ADDR_SNAPSHOT_SEQ)
-    case.event(physics_words(case, 60))
-    case.drain()
-    case.snapshot(clear=True)
-    for address in COUNTERS.values():
-        case.read(address, allow_drop_dependent=True)
-    case.snapshot()
-    case.read(COUNTERS["TRACKS_IN"])
-    case.read(ADDR_SNAPSHOT_SEQ)
-    case.read(ADDR_ID)
+    counter_readback(case, lambda: case.event(physics_words(case, 60)), "TRACKS_IN",
+                     drain_first=False)
 
 
 def case_resets(case):

@@ -21,8 +21,8 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import lpw_tau_events as ev  # noqa: E402
-from lpw_case_io import (APPLY, CLEAR, SNAPSHOT, Registers, StreamCase,  # noqa: E402
-                         first_beat_sweep, last_beat_sweep, retire_edge_sweep, run_cases,
+from lpw_case_io import (Registers, StreamCase, counter_readback, first_beat_sweep,  # noqa: E402
+                         last_beat_sweep, pending_apply_scenario, retire_edge_sweep, run_cases,
                          snapshot_reset_scenario, snapshot_scenario)
 from lpw_model_common import (ADDR_APPLY_EVENT, ADDR_CONTROL, ADDR_ID, ADDR_STATUS,  # noqa: E402
                               SEQ_MASK, beat_cycles)
@@ -735,48 +735,10 @@ def case_regs(case):
                    muon_enable=1, muon_pt=30, muon_inner=4, muon_outer=9000, muon_fraction=60,
                    photon_enable=1, photon_pt=50, photon_inner=50, photon_outer=8000,
                    photon_fraction=20)
-    case.read(ADDR_STATUS)
-    case.read(ADDR_APPLY_EVENT)
-    for address in STAGED:
-        case.write(address, 0x3, 1)
-    case.apply(1)
-    case.write(ADDR_CONTROL, APPLY | CLEAR | SNAPSHOT, 1)
-    case.read(ADDR_SNAPSHOT_SEQ)
-    case.write(ADDR_CONTROL, 0, 0)
-    case.write(ADDR_CONTROL, CLEAR, 0)
-    case.write(ADDR_CONTROL, 0xFFFFFFF8, 0)
-    case.read(ADDR_TAU_INNER)
-    case.read(ADDR_STATUS)
-    for _ in range(3):
-        case.event(physics_words(case, 60))
-    case.read(ADDR_STATUS)
-    case.read(ADDR_APPLY_EVENT)
-    case.write(ADDR_SEED_PT, 30, 0)
-    case.apply()
-    case.event(physics_words(case, 60))
-    case.read(ADDR_APPLY_EVENT)
-    case.read(ADDR_SEED_PT)
+    pending_apply_scenario(case, STAGED, lambda: case.event(physics_words(case, 60)),
+                           ADDR_TAU_INNER, (ADDR_SEED_PT, 30))
 
-    case.comment("counters through a snapshot, a clear, and SNAPSHOT_SEQ")
-    case.drain()
-    case.snapshot()
-    for address in COUNTERS.values():
-        case.read(address, allow_drop_dependent=True)
-    case.read(ADDR_SNAPSHOT_SEQ)
-    case.write(ADDR_CONTROL, CLEAR, 0)
-    case.read(COUNTERS["EVENTS_IN"])
-    case.snapshot()
-    case.read(COUNTERS["EVENTS_IN"])
-    case.read(ADDR_SNAPSHOT_SEQ)
-    case.event(physics_words(case, 60))
-    case.drain()
-    case.snapshot(clear=True)
-    for address in COUNTERS.values():
-        case.read(address, allow_drop_dependent=True)
-    case.snapshot()
-    case.read(COUNTERS["PARTICLES_IN"])
-    case.read(ADDR_SNAPSHOT_SEQ)
-    case.read(ADDR_ID)
+    counter_readback(case, lambda: case.event(physics_words(case, 60)), "PARTICLES_IN")
 
 
 def case_resets(case):
