@@ -388,6 +388,15 @@ def snapshot_reset_scenario(case, traffic, idle_limit, sequence_name="SNAPSHOT_S
 # apply and snapshot timing sweeps of the streaming blocks: words(case, count) gives an event
 # that both settings of changes tell apart
 
+def stream_event(case, words, idle=0):
+    """an event sent back to back or, half the time, with a few input gaps"""
+    rng = case.rng
+    if rng.random() < 0.5:
+        beats = case.pack(words, rng, gap_percent=int(rng.integers(3, 15)), max_gap=3)
+        return case.event(beats, idle, beats=True)
+    return case.event(words, idle)
+
+
 def pending_apply_scenario(case, staged, traffic, readback, retune):
     """staged writes and a second apply refused while an apply waits for its event; readback
     is a staged register read after the control writes, and retune the (address, value) write

@@ -7,7 +7,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import lpw_jet_events as ev  # noqa: E402
 from lpw_case_io import (Registers, StreamCase, counter_readback, first_beat_sweep,  # noqa: E402
                          last_beat_sweep, pending_apply_scenario, retire_edge_sweep, run_cases,
-                         snapshot_reset_scenario, snapshot_scenario)
+                         snapshot_reset_scenario, snapshot_scenario, stream_event)
 from lpw_jet_model import (ADDR_CONE_R2, ADDR_CONSTITUENT_PT, ADDR_SEED_PT,  # noqa: E402
                            ADDR_SNAPSHOT_SEQ, COUNTERS, DROP_DEPENDENT, SLOT_CYCLES, STAGED,
                            TIME_RETIRE, Block, cone_r2_of, make_word)
@@ -119,15 +119,6 @@ def random_retune(case, wide=False):
     if wide and rng.random() < 0.4:
         case.write(int(rng.choice(STAGED)), int(rng.integers(0, 1 << 32)), 1)
         case.apply(1)
-
-
-def stream_event(case, words, idle=0):
-    """an event sent back to back or, half the time, with a few input gaps"""
-    rng = case.rng
-    if rng.random() < 0.5:
-        beats = ev.pack(words, rng, gap_percent=int(rng.integers(3, 15)), max_gap=3)
-        return case.event(beats, idle, beats=True)
-    return case.event(words, idle)
 
 
 def at_offset(rng, pt, eta, phi, deta, dphi):

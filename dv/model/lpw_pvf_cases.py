@@ -10,7 +10,7 @@ import lpw_pvf_arith as arith  # noqa: E402
 import lpw_pvf_events as ev  # noqa: E402
 from lpw_case_io import (APPLY, CLEAR, SNAPSHOT, Registers, StreamCase,  # noqa: E402
                          counter_readback, first_beat_sweep, last_beat_sweep, retire_edge_sweep,
-                         run_cases, snapshot_reset_scenario, snapshot_scenario)
+                         run_cases, snapshot_reset_scenario, snapshot_scenario, stream_event)
 from lpw_model_common import (ADDR_APPLY_EVENT, ADDR_CONTROL, ADDR_ID, ADDR_STATUS,  # noqa: E402
                               SEQ_MASK, beat_cycles)
 from lpw_pvf_model import (ADDR_DZ_CUT01, ADDR_DZ_CUT23, ADDR_ETA_BOUND01,  # noqa: E402
@@ -161,15 +161,6 @@ def random_retune(case, wide=False):
     if wide and rng.random() < 0.4:
         case.write(int(rng.choice(STAGED)), int(rng.integers(0, 1 << 32)), 1)
         case.apply(1)
-
-
-def stream_event(case, words, idle=0):
-    """an event sent back to back or, half the time, with a few input gaps"""
-    rng = case.rng
-    if rng.random() < 0.5:
-        beats = ev.pack(words, rng, gap_percent=int(rng.integers(3, 15)), max_gap=3)
-        return case.event(beats, idle, beats=True)
-    return case.event(words, idle)
 
 
 # cases

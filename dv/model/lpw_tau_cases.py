@@ -23,7 +23,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import lpw_tau_events as ev  # noqa: E402
 from lpw_case_io import (Registers, StreamCase, counter_readback, first_beat_sweep,  # noqa: E402
                          last_beat_sweep, pending_apply_scenario, retire_edge_sweep, run_cases,
-                         snapshot_reset_scenario, snapshot_scenario)
+                         snapshot_reset_scenario, snapshot_scenario, stream_event)
 from lpw_model_common import (ADDR_APPLY_EVENT, ADDR_CONTROL, ADDR_ID, ADDR_STATUS,  # noqa: E402
                               SEQ_MASK, beat_cycles)
 from lpw_tau_model import (ADDR_PARTICLE_PT, ADDR_SEED_PT, ADDR_SEED_TYPES,  # noqa: E402
@@ -188,15 +188,6 @@ def random_retune(case, wide=False):
     if wide and rng.random() < 0.4:
         case.write(int(rng.choice(STAGED)), int(rng.integers(0, 1 << 32)), 1)
         case.apply(1)
-
-
-def stream_event(case, words, idle=0):
-    """an event sent back to back or, half the time, with a few input gaps"""
-    rng = case.rng
-    if rng.random() < 0.5:
-        beats = ev.pack(words, rng, gap_percent=int(rng.integers(3, 15)), max_gap=3)
-        return case.event(beats, idle, beats=True)
-    return case.event(words, idle)
 
 
 def at_offset(rng, pt, centre, deta, dphi, kind=NEUTRAL_HADRON, pv=0):
