@@ -25,6 +25,7 @@ module tb_tau_scoreboard
   localparam int DrainTimeout = 200000;
   localparam string FirstBeatName = "first beat";
   localparam string FirstBeatCover = "first_beat_back_to_back";
+  localparam string ProcessingCover = "core_reset_in_processing";
   localparam int NearCycles = 16;
   localparam int EventBeats = LIST;
   localparam int TauBeats = LIST / 2;

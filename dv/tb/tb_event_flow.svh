@@ -1,6 +1,7 @@
 // for a block that sends EventBeats beats an event; the including scoreboard gives the words it
 // keeps of an event (words_restart, words_stored, store_words), its records (record_check,
-// discard_counts, claim_counts) and its beats (expected_beat, beat_seen)
+// discard_counts, claim_counts), its beats (expected_beat, beat_seen) and ProcessingCover, the
+// cover of a core reset that meets an event between its input and its output
 
 typedef enum int {
   InWaitFirst,
@@ -116,7 +117,7 @@ function automatic void reset_phase();
     quiet = 0;
     if (age < WindowCycles || (seq == event_count - 1 && in_state != InWaitFirst))
       cover_hit("core_reset_in_input");
-    else cover_hit("core_reset_in_processing");
+    else cover_hit(ProcessingCover);
   end
   if (occupied > 0 || out_active) begin
     quiet = 0;
