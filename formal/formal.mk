@@ -4,7 +4,9 @@ FORMAL_PROOFS ?= egress:control8 egress:control16 egress:track8 egress:track16 a
   jet_sorter:c4 jet_sorter:c8 jet_sorter:c32 jet_cluster:c4 jet_cluster:c8 \
   jet_egress:j2 jet_egress:j4 jet_egress:j8 \
   tau_lists:l4 tau_lists:l8 tau_lists:l16 tau_resolve:l4 tau_ingest tau_egress:l2 tau_egress:l4
-FORMAL_TIMEOUT ?= 1800
+# The APB bridge proof took 1,601 s beside the tests and other work, so the limit keeps room
+# above that.
+FORMAL_TIMEOUT ?= 3600
 FORMAL_BUILD = $(BUILD)/formal
 
 .PHONY: formal
