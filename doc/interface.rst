@@ -271,28 +271,28 @@ Latency and rate
 
 The first output beat of an event is presented with ``m_axis_tvalid`` exactly
 216 cycles after the event's cycle 0, when the previous events have left and
-the consumer is ready. If the previous event's last beat is accepted in cycle
-215 of this event's timeline or later, the first beat is presented in the
-cycle after it, so events leave back to back. The figure is the same for every
-occupancy, cut and configuration. Each later beat of the event follows on the next cycle while
-the consumer is ready. The block accepts a new event every 86 cycles without
-drops while the consumer is ready.
+the consumer is ready. If the last beat of the preceding sent event is accepted
+in cycle 215 of this event's timeline or later, the first beat is presented in
+the cycle after it, so events leave back to back. The figure is the same for
+every occupancy, cut and configuration. Each later beat of the event follows on
+the next cycle while the consumer is ready. The block accepts a new event every
+86 cycles without drops while the consumer is ready.
 
-An event's counts are added to the counters at its retire edge, 214 cycles
-after its cycle 0, whether it is sent or dropped.
+An event's counts are added to the counters at its retire edge, the clock
+edge that ends its cycle 214, whether it is sent or dropped.
 
 Output buffer and drops
 -----------------------
 
 The output buffer holds two events. Every event, empty ones included, claims a
-buffer slot 191 cycles after its cycle 0. A slot stays claimed until the
-event's last beat has been accepted by the consumer. If both slots are claimed
-at the claim, the whole event is dropped: none of its beats appears, the
-events-dropped counter counts it, and its candidates that would have been sent
-are counted as dropped. A slot whose event's last beat is accepted in the cycle
-of a claim is free for that claim. Whether an event is dropped
-therefore depends on the consumer's past ``m_axis_tready`` and on the lengths
-of the earlier events, never on the event's own contents.
+buffer slot at the clock edge that ends its cycle 191. A slot stays claimed
+until the event's last beat has been accepted by the consumer. If both slots
+are claimed at the claim, the whole event is dropped: none of its beats
+appears, the events-dropped counter counts it, and its candidates that would
+have been sent are counted as dropped. A slot whose event's last beat is
+accepted in the cycle of a claim is free for that claim. Whether an event is
+dropped therefore depends on the consumer's past ``m_axis_tready`` and on the
+lengths of the earlier events, never on the event's own contents.
 
 Configuration
 -------------
@@ -449,7 +449,8 @@ read as zero and ignore writes. Staged registers read back the staged value.
      - ``STAT_TOTAL``\ r
      - RO
      - Bits 12:0 the region's histogram total. Bit 16 the fallback was used.
-       Bit 17 the RMS floor was used.
+       Bit 17 the measured RMS was raised to the floor (never set with the
+       fallback).
    * - 0x058 + 0x20 r
      - ``STAT_MEDIAN``\ r
      - RO
@@ -458,7 +459,8 @@ read as zero and ignore writes. Staged registers read back the staged value.
    * - 0x100 to 0x158
      - counter registers
      - RO
-     - The last snapshot of the counters. See Counters.
+     - The last snapshot of the counters. See Counters. 0x11C and 0x13C are
+       not registers.
    * - 0x400 + 4 j
      - ``CDF0``\ [j]
      - RW
@@ -469,10 +471,10 @@ read as zero and ignore writes. Staged registers read back the staged value.
      - Bits 15:0 entry j of bank 1.
 
 The ``STAT`` registers of every region and ``STAT_EVENT`` are updated together,
-190 cycles after the cycle 0 of each event, and hold the statistics that
-weighted that event. They read as zero until the first event's statistics are
-stored. Regions above ``region_last`` hold no entries, so they show a total of
-zero, the fallback flag and the fallback median.
+at the clock edge that ends cycle 190 of each event, and hold the statistics
+that weighted that event. They read as zero until the first event's statistics
+are stored. Regions above ``region_last`` hold no entries, so they show a total
+of zero, the fallback flag and the fallback median.
 
 An access is refused with PSLVERR in these cases, and then a write changes
 nothing and a read returns zero:
@@ -521,18 +523,18 @@ it is, and therefore which retire or discard edges fall before it, is not
 specified. A snapshot equals the counters at one edge of that window.
 
 An event's counts, except those of discarded beats and ``BAD_TYPE``, are all
-added at one edge, its retire edge, a fixed number of cycles after its cycle 0
-(see Latency and rate). Every candidate of a beat discarded after a forced
-close is added to its class's ``IN`` and ``DISCARD`` counters together, at one
-edge three cycles after the edge at which the beat is accepted. ``BAD_TYPE``
-counts at that edge of its beat, in open events and discarded beats alike. So
-every snapshot balances exactly, modulo 2^32, whenever it is taken:
-``CH_IN = CH_DISCARD + CH_TRUNCATED + CH_BAD_PHI + CH_PILEUP + CH_DROPPED +
-CH_SENT``, ``NE_IN = NE_DISCARD + NE_TRUNCATED + NE_BAD_PHI + NE_CUT +
-NE_DROPPED + NE_SENT`` and ``EVENTS_IN = EVENTS_OUT + EVENTS_DROPPED``. A
-clear keeps the balance, because the increments of any one edge balance by
-themselves. Events cut off by a core reset are never counted, and the reset
-sets every counter, every counter register and ``SNAPSHOT_SEQ`` to zero.
+added at one edge, its retire edge (see Latency and rate). Every candidate of a
+beat discarded after a forced close is added to its class's ``IN`` and
+``DISCARD`` counters together, at one edge three cycles after the edge at which
+the beat is accepted. ``BAD_TYPE`` counts at that edge of its beat, in open
+events and discarded beats alike. So every snapshot balances exactly, modulo
+2^32, whenever it is taken: ``CH_IN = CH_DISCARD + CH_TRUNCATED + CH_BAD_PHI +
+CH_PILEUP + CH_DROPPED + CH_SENT``, ``NE_IN = NE_DISCARD + NE_TRUNCATED +
+NE_BAD_PHI + NE_CUT + NE_DROPPED + NE_SENT`` and ``EVENTS_IN = EVENTS_OUT +
+EVENTS_DROPPED``. A clear keeps the balance, because the increments of any one
+edge balance by themselves. Events cut off by a core reset are never counted,
+and the reset sets every counter, every counter register and ``SNAPSHOT_SEQ``
+to zero.
 
 .. list-table::
    :header-rows: 1

@@ -288,12 +288,12 @@ Latency and rate
 
 The vertex beat of an event is presented with ``m_axis_tvalid`` exactly 168
 cycles after the event's cycle 0, when the previous events have left and the
-consumer is ready. If the previous event's last beat is accepted in cycle 167
-of this event's timeline or later, the vertex beat is presented in the cycle
-after it, so events leave back to back. The figure is the same for every
-occupancy, configuration and parameter value. Each later beat of the event
-follows on the next cycle while the consumer is ready. The block accepts a
-new event every 86 cycles without drops while the consumer is ready.
+consumer is ready. If the last beat of the preceding sent event is accepted in
+cycle 167 of this event's timeline or later, the vertex beat is presented in
+the cycle after it, so events leave back to back. The figure is the same for
+every occupancy, configuration and parameter value. Each later beat of the
+event follows on the next cycle while the consumer is ready. The block accepts
+a new event every 86 cycles without drops while the consumer is ready.
 
 An event's counts are added to the counters at its retire edge, the clock
 edge that ends its cycle 166, whether it is sent or dropped. The vertex registers take
