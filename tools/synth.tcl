@@ -88,6 +88,12 @@ report_results
 puts "== paths"
 report_checks -path_count 20
 puts "== end"
+puts "== crossings"
+foreach {from to} {pclk clk clk pclk} {
+  puts "-- $from to $to"
+  report_checks -from [get_clocks $from] -to [get_clocks $to] -group_path_count 5 -format end
+}
+puts "== end"
 puts "== cells"
 report_cell_usage -flat
 puts "== end"

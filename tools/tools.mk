@@ -81,6 +81,13 @@ define SYNTHESIS_OF
 	@grep -q '^cells ' $(4)/summary.txt || { echo "no cell count in $(4)/synth.log"; exit 1; }
 	@awk '/^== paths$$/ { on = 1; next } /^== end$$/ { on = 0 } on' $(4)/synth.log > $(4)/paths.rpt
 	@awk '/^== cells$$/ { on = 1; next } /^== end$$/ { on = 0 } on' $(4)/synth.log > $(4)/cells.rpt
+	@awk '/^== crossings$$/ { on = 1; next } /^== end$$/ { on = 0 } on' $(4)/synth.log > $(4)/crossings.rpt
+	@awk '/^-- [a-z]+ to [a-z]+$$/ { pair = $$2 "_" $$4; order[++pairs] = pair; next } \
+	  /^Endpoint .*, slack -?[0-9.]+, from / { split($$0, field, "slack "); slack = field[2] + 0; \
+	    if (!(pair in worst) || slack < worst[pair]) worst[pair] = slack } \
+	  END { for (i = 1; i <= pairs; i++) { if (!(order[i] in worst)) exit 1; \
+	    printf "crossing_slack_ps_%s %.1f\n", order[i], worst[order[i]] } if (pairs != 2) exit 1 }' \
+	  $(4)/crossings.rpt >> $(4)/summary.txt || { echo "no path between the clocks timed"; exit 1; }
 endef
 
 # the released block at $(1) lanes into folder $(2), stages into folder $(3) if given
