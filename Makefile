@@ -287,11 +287,18 @@ $(PNR_DONE): $(PNR_NETLIST) syn/config.mk
 	$(PNR_FLOW) finish
 	@touch $@
 
+# summary of a layout report in folder $(1): every net routed, no DRC violation, and no negative
+# setup or hold slack at either corner, nor on the paths between the clocks
+define PNR_SUMMARY_OF
+	@grep -E '^(route|drc|setup|hold|unrouted|crossing)' $(1)/report.log | tee $(1)/summary.txt
+	@grep -q '^drc_violations 0$$' $(1)/summary.txt && grep -q '^unrouted_nets 0$$' $(1)/summary.txt && \
+	  test $$(grep -cE '^(setup|hold)_slack_ps_[A-Z]+ [0-9.]+$$' $(1)/summary.txt) -eq 4 && \
+	  test $$(grep -cE '^crossing_slack_ps_[a-z]+_[a-z]+_[A-Z]+ [0-9.]+$$' $(1)/summary.txt) -eq 4
+endef
+
 pnr: $(PNR_DONE)
 	$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_report.tcl) RUN_LOG_NAME_STEM=lpw_report > $(BUILD)/pnr/report.log 2>&1
-	@grep -E '^(route|drc|setup|hold|unrouted)' $(BUILD)/pnr/report.log | tee $(BUILD)/pnr/summary.txt
-	@grep -q '^drc_violations 0$$' $(BUILD)/pnr/summary.txt && grep -q '^unrouted_nets 0$$' $(BUILD)/pnr/summary.txt && \
-	  test $$(grep -cE '^(setup|hold)_slack_ps_[A-Z]+ [0-9.]+$$' $(BUILD)/pnr/summary.txt) -eq 4
+	$(call PNR_SUMMARY_OF,$(BUILD)/pnr)
 
 equiv: $(PNR_DONE)
 	@$(call EQUIV,$(ROUTED_NETLIST),$(PNR_SYNTH)/stages,$(BUILD)/equiv)
@@ -341,10 +348,7 @@ $(PVF_PNR_DONE): $(PVF_PNR_NETLIST) syn/pvf_config.mk
 pvf-pnr: $(PVF_PNR_DONE)
 	$(PVF_PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_report.tcl) RUN_LOG_NAME_STEM=pvf_report \
 	  > $(BUILD)/pvf-pnr/report.log 2>&1
-	@grep -E '^(route|drc|setup|hold|unrouted)' $(BUILD)/pvf-pnr/report.log | tee $(BUILD)/pvf-pnr/summary.txt
-	@grep -q '^drc_violations 0$$' $(BUILD)/pvf-pnr/summary.txt && \
-	  grep -q '^unrouted_nets 0$$' $(BUILD)/pvf-pnr/summary.txt && \
-	  test $$(grep -cE '^(setup|hold)_slack_ps_[A-Z]+ [0-9.]+$$' $(BUILD)/pvf-pnr/summary.txt) -eq 4
+	$(call PNR_SUMMARY_OF,$(BUILD)/pvf-pnr)
 
 PVF_ROUTED_NETLIST = $(PVF_PNR_RESULTS)/6_final.v
 PVF_NETLIST_TEST = -f dv/pvf/tb.f +define+TB_NETLIST \
@@ -391,10 +395,7 @@ $(JET_PNR_DONE): $(JET_PNR_NETLIST) syn/jet_config.mk
 jet-pnr: $(JET_PNR_DONE)
 	$(JET_PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_report.tcl) RUN_LOG_NAME_STEM=jet_report \
 	  > $(BUILD)/jet-pnr/report.log 2>&1
-	@grep -E '^(route|drc|setup|hold|unrouted)' $(BUILD)/jet-pnr/report.log | tee $(BUILD)/jet-pnr/summary.txt
-	@grep -q '^drc_violations 0$$' $(BUILD)/jet-pnr/summary.txt && \
-	  grep -q '^unrouted_nets 0$$' $(BUILD)/jet-pnr/summary.txt && \
-	  test $$(grep -cE '^(setup|hold)_slack_ps_[A-Z]+ [0-9.]+$$' $(BUILD)/jet-pnr/summary.txt) -eq 4
+	$(call PNR_SUMMARY_OF,$(BUILD)/jet-pnr)
 
 JET_ROUTED_NETLIST = $(JET_PNR_RESULTS)/6_final.v
 JET_NETLIST_TEST = -f dv/jet/tb.f +define+TB_NETLIST \
@@ -441,10 +442,7 @@ $(TAU_PNR_DONE): $(TAU_PNR_NETLIST) syn/tau_config.mk
 tau-pnr: $(TAU_PNR_DONE)
 	$(TAU_PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_report.tcl) RUN_LOG_NAME_STEM=tau_report \
 	  > $(BUILD)/tau-pnr/report.log 2>&1
-	@grep -E '^(route|drc|setup|hold|unrouted)' $(BUILD)/tau-pnr/report.log | tee $(BUILD)/tau-pnr/summary.txt
-	@grep -q '^drc_violations 0$$' $(BUILD)/tau-pnr/summary.txt && \
-	  grep -q '^unrouted_nets 0$$' $(BUILD)/tau-pnr/summary.txt && \
-	  test $$(grep -cE '^(setup|hold)_slack_ps_[A-Z]+ [0-9.]+$$' $(BUILD)/tau-pnr/summary.txt) -eq 4
+	$(call PNR_SUMMARY_OF,$(BUILD)/tau-pnr)
 
 TAU_ROUTED_NETLIST = $(TAU_PNR_RESULTS)/6_final.v
 TAU_NETLIST_TEST = -f dv/tau/tb.f +define+TB_NETLIST \

@@ -36,3 +36,16 @@ foreach corner $::env(CORNERS) {
   puts "setup_slack_ps_$corner [format %.1f [worst_slack -max -corner $corner]]"
   puts "hold_slack_ps_$corner [format %.1f [worst_slack -min -corner $corner]]"
 }
+
+# paths between the clocks, bounded by the maximum delays of the constraints
+foreach corner $::env(CORNERS) {
+  foreach {from to} {pclk clk clk pclk} {
+    set ends [find_timing_paths -from [get_clocks $from] -to [get_clocks $to] -path_delay max \
+      -corner $corner -group_path_count 1]
+    if {[llength $ends] == 0} {
+      puts "crossing_slack_ps_${from}_${to}_$corner none"
+    } else {
+      puts "crossing_slack_ps_${from}_${to}_$corner [format %.1f [get_property [lindex $ends 0] slack]]"
+    }
+  }
+}
