@@ -31,15 +31,38 @@ unit. The control unit also takes the raw resets for its ``pclk`` side.
 The bridge carries one access at a time. The APB half holds the address, data
 and direction in ``pclk`` flops that ``presetn`` does not reset, loaded only
 when it issues a request, and toggles a request phase bit. The core half sees
-the phase through a two-flop synchronizer, captures the held payload (stable
+the phase through a three-flop synchronizer, captures the held payload (stable
 for at least two ``clk`` edges by then), performs the access and toggles its
-acknowledge phase, which returns the same way with the read data and error
-held stable. The core state of reset reaches ``pclk`` through a reset
-synchronizer and then through two further flops before any APB logic uses it,
-so that every ``pclk`` decision sees one clean value. After its own reset each
-half adopts the other's phase, and the APB half accepts accesses only after the
-core has signalled, through the synchronizers, that it is out of reset, has
-adopted the phase and has no access in progress.
+acknowledge phase, which returns through three ``pclk`` flops with the read
+data and error held stable. The core state of reset reaches ``pclk`` through a
+reset synchronizer and then through two further flops before any APB logic uses
+it, so that every ``pclk`` decision sees one clean value. After its own reset
+each half adopts the other's phase, and the APB half accepts accesses only
+after the core has signalled, through the synchronizers, that it is out of
+reset, has adopted the phase and has no access in progress.
+
+The APB half answers from two sets of flops. A refusal (PSLVERR, zero data) is
+held in a flop that only ``presetn`` resets. The core's answer (ready, error,
+read data) is held in flops that the ``pclk`` side's core reset synchronizer
+clears, at once and without waiting for a ``pclk`` edge. That synchronizer also
+takes ``presetn``, so one reset state clears the answer for both resets, and
+the core live bit, which ``presetn`` clears as well, is not delayed by it. A
+core reset that asserts before the ``pclk`` edge that would complete an access
+therefore removes the core's answer even when the acknowledge has already been
+seen, and the access is refused on a later edge. The core may already have performed
+such an access, but the reset returns every register that it could have
+changed.
+
+The constraints bound every path between ``clk`` and ``pclk`` to one period of
+the receiving clock with a maximum delay instead of an asynchronous clock
+group, which would leave them untimed. These paths are the held request and
+response payloads, the first synchronizer flops of the phase and
+resynchronization bits, and each reset input into the other domain's reset
+synchronizer. A payload therefore settles before the phase bit that follows it
+has passed its synchronizer, and a reset is seen on the other side no later
+than the phase change that it causes. Synthesis times the data paths. The
+reset inputs end on asynchronous clear pins, which are timed only after
+layout, when the reset trees exist.
 
 Schedule
 --------

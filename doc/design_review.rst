@@ -598,3 +598,89 @@ limit cases, and found five faults.
      - The store and the target list carry bits 42:0 (pt, eta, phi, type and
        ``pv``), and the target word keeps them.
      - ``tau_muon_pv``
+
+APB bridge answer and crossings
+-------------------------------
+
+The bridge answered OKAY for an access that a core reset met after the core
+had performed it, while its acknowledge crossed back to ``pclk``, and the
+constraints left the paths between ``clk`` and ``pclk`` untimed. The changed
+plan (the core's answer held in flops that the ``pclk`` side's core reset
+synchronizer clears, and a maximum delay of one receiving period on every path
+between the clocks in place of the clock group) was reviewed by a reviewer who
+read only the requirements and that plan. The reviewer also worked the request
+and response payloads at both clock ratios, back-to-back accesses, an APB
+reset with an answer pending, both resets together and the recovery bounds
+after each reset, and found no fault there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 8 26 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - BR-1
+     - The asynchronous clear lets ``pready``, ``pslverr`` and ``prdata``
+       change at any time. With ``pclk`` equal to ``clk`` and ``rst_n``
+       falling 550 ps before the edge that samples ``pready``, the master can
+       see ``pready`` high while some ``prdata`` bits are already cleared.
+     - high
+     - None in the design. An answer decided at a ``pclk`` edge from the
+       synchronized reset leaves up to two ``pclk`` cycles in which a met
+       access completes OKAY. The interface specifications state that only a
+       reset within the output delay of the APB ports before the sampling
+       edge can be missed.
+     - Not testable in a simulation without delays
+   * - BR-2
+     - An APB reset at 1 ns after a write's request phase changes clears the
+       phase, and the core could perform the write twice.
+     - high
+     - None needed. The core half freezes on the APB reset through two flops
+       before the phase change that the reset causes passes its three-flop
+       synchronizer, and adopts the phase while frozen.
+     - Bridge proof (exactly once), ``tb_control`` (APB reset sweep),
+       snapshot_reset tests
+   * - BR-3
+     - A write issued just before a core reset is refused, and the core, out
+       of reset, sees the held request phase late and performs it.
+     - high
+     - None needed. After a core reset the core half adopts the request phase
+       until the resynchronization handshake has passed both directions, by
+       which time its synchronizer holds the phase.
+     - ``tb_control`` (perform after a met access fails), bridge proof
+       (nothing performed without a request)
+   * - BR-4
+     - If the clear came from the core reset synchronizer on ``clk``, a pulse
+       of ``rst_n`` shorter than a ``pclk`` period would release it before
+       the core live bit falls, and the access would complete OKAY.
+     - medium
+     - The clear is the ``pclk`` side's core reset synchronizer, which also
+       takes ``presetn``, so the clear and the core live bit follow one state
+       and cannot release on different edges.
+     - ``tb_control`` (core resets of one to six ``clk`` cycles at three
+       clock ratios)
+   * - BR-5
+     - With ``pclk`` at 1 MHz, an apply performed by the core takes effect on
+       events that leave before the acknowledge reaches ``pclk``. A core reset
+       then refuses the access as not performed, although events have used
+       it.
+     - medium
+     - The interface specifications say that the core may already have
+       performed a refused access, that the reset returns every register it
+       could have changed, and that only events that left before the reset
+       can have used a configuration it applied.
+     - Specification only, the behaviour is unchanged
+   * - BR-6
+     - The false path to asynchronous pins takes precedence over the maximum
+       delay, so the reset inputs into the other domain's synchronizer stay
+       untimed.
+     - medium
+     - None in the constraints. Synthesis leaves asynchronous pins untimed
+       because the reset nets are not yet buffered. The layout report removes
+       that false path, and the maximum delay then times each reset input
+       into the other domain's synchronizer. The plan now says so.
+     - ``make pnr``, ``pvf-pnr``, ``jet-pnr`` and ``tau-pnr`` (slack between
+       the clocks at both corners)
