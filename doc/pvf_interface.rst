@@ -457,7 +457,7 @@ nothing and a read returns zero:
 - a write to ``CONTROL`` with ``apply`` set while an apply is pending (the
   whole write is refused, ``clear`` and ``snapshot`` included);
 - any access while the core is in reset, or one in flight when the core reset
-  asserts.
+  asserts (see Resets).
 
 Counters
 --------
@@ -562,16 +562,22 @@ A core reset alone empties the pipeline and drops every event in flight. An
 output event in progress is cut off without ``tlast``. The histograms, the
 counters, the sequence number, the vertex registers and the configuration
 (staged and active) return to their reset values, and no apply is pending.
-``s_axis_tready`` and ``m_axis_tvalid`` are low from the assertion of
-``rst_n`` until the core has left reset, ``s_axis_tready`` rises at most 16
-``clk`` cycles after ``rst_n`` rises, and the first beat accepted after it
-starts a new event. Because ``rst_n`` is ARESETn of both streams, the
-upstream link and the consumer reset with the core. While the core is in
-reset, the APB side answers every access itself with PSLVERR, and an access
-in flight when the core reset asserts also completes with PSLVERR and is not
-performed. After the core reset ends, the APB side answers with PSLVERR until
-the core is ready to take accesses again, which is at most 16 ``pclk`` cycles
-plus 16 ``clk`` cycles after ``rst_n`` rises. The first access after that is
+``s_axis_tready`` and ``m_axis_tvalid`` are low from the assertion of ``rst_n``
+until the core has left reset, ``s_axis_tready`` rises at most 16 ``clk``
+cycles after ``rst_n`` rises, and the first beat accepted after it starts a new
+event. Because ``rst_n`` is ARESETn of both streams, the upstream link and the
+consumer reset with the core. While the core is in reset, the APB side answers
+every access itself with PSLVERR, and an access in flight when the core reset
+asserts also completes with PSLVERR. An access is in flight from the start of
+its setup phase until the ``pclk`` edge at which its ``pready`` is sampled. The
+core may already have performed such an access, but the reset returns every
+register that it could have changed to its reset value, and only events that
+left before the reset can have used a configuration that it applied. The core's
+answer is cleared as soon as the reset reaches the APB side, so only a reset
+that asserts within the output delay of the APB ports before that edge can be
+missed. After the core reset ends, the APB side answers with PSLVERR until the
+core is ready to take accesses again, which is at most 16 ``pclk`` cycles plus
+16 ``clk`` cycles after ``rst_n`` rises. The first access after that is
 performed normally.
 
 An APB reset alone abandons the access in flight on the APB side and leaves the

@@ -47,6 +47,10 @@ module lpw_apb_port #(
   logic issue;
   logic answer_core;
   logic answer_refuse;
+  logic refused;
+  logic answered;
+  logic answer_error;
+  logic [DATA_WIDTH-1:0] answer_rdata;
 
   // resets and core state
   lpw_reset_sync u_preset_sync (
@@ -55,9 +59,12 @@ module lpw_apb_port #(
       .rst_n(preset_n)
   );
 
+  // An APB reset also asserts the core reset state, so that one state clears
+  // the core's answer for both resets. The core live bit is unaffected,
+  // because the APB reset clears it as well.
   lpw_reset_sync u_core_reset_sync (
       .clk(pclk),
-      .arst_n(rst_n_async),
+      .arst_n(presetn_async && rst_n_async),
       .rst_n(core_reset_n)
   );
 
@@ -161,26 +168,40 @@ module lpw_apb_port #(
     end
   end
 
-  // response, with read data only on a read that was not refused
+  // refusals, answered whatever the core does
   always_ff @(posedge pclk or negedge preset_n) begin
     if (!preset_n) begin
-      pready  <= 1'b0;
-      pslverr <= 1'b0;
-      prdata  <= '0;
+      refused <= 1'b0;
     end else if (pready) begin
-      pready  <= 1'b0;
-      pslverr <= 1'b0;
-      prdata  <= '0;
-    end else if (answer_core) begin
-      pready  <= 1'b1;
-      pslverr <= rsp.error;
-      prdata  <= (rsp.error || req.write) ? '0 : rsp.rdata;
+      refused <= 1'b0;
     end else if (answer_refuse) begin
-      pready  <= 1'b1;
-      pslverr <= 1'b1;
-      prdata  <= '0;
+      refused <= 1'b1;
     end
   end
+
+  // The core's answer is cleared at once by a core reset, because the reset
+  // returns every register it could have changed. An access that the reset
+  // meets before its completing edge is then refused on a later edge instead.
+  always_ff @(posedge pclk or negedge core_reset_n) begin
+    if (!core_reset_n) begin
+      answered <= 1'b0;
+      answer_error <= 1'b0;
+      answer_rdata <= '0;
+    end else if (pready) begin
+      answered <= 1'b0;
+      answer_error <= 1'b0;
+      answer_rdata <= '0;
+    end else if (answer_core) begin
+      answered <= 1'b1;
+      answer_error <= rsp.error;
+      answer_rdata <= (rsp.error || req.write) ? '0 : rsp.rdata;
+    end
+  end
+
+  // read data only on a read that was not refused
+  assign pready  = refused || answered;
+  assign pslverr = refused || answer_error;
+  assign prdata  = answer_rdata;
 
 `ifndef SYNTHESIS
   // slave rules
@@ -212,6 +233,7 @@ module lpw_apb_port #(
   assert property (@(posedge pclk) disable iff (!preset_n)
       (state == PortIdle) && core_live |-> req_phase == ack_seen);
   assert property (@(posedge pclk) disable iff (!preset_n) issue |-> !resync_req);
+  assert property (@(posedge pclk) disable iff (!preset_n) !(refused && answered));
   assert property (@(posedge pclk) disable iff (!preset_n) (state == PortWait) && $past(
       state == PortWait
   ) |-> $stable(
