@@ -4,7 +4,6 @@ set pclk_period 1739
 
 create_clock -name clk -period $clk_period [get_ports clk]
 create_clock -name pclk -period $pclk_period [get_ports pclk]
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
 
 # port budgets, 30% of the period for the logic outside
 set input_max [expr {0.3 * $clk_period}]
@@ -30,12 +29,25 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [concat $clk_inputs $pclk_in
 set_load 2 [concat $clk_outputs $pclk_outputs]
 
 # Both resets assert asynchronously and leave reset through synchronizers, so
-# their budgets are given but their paths are not timed.
+# their paths within their own clock are not timed.
 set_input_delay -clock clk -max $input_max [get_ports rst_n]
 set_input_delay -clock clk -min $input_min [get_ports rst_n]
 set_input_delay -clock pclk -max $input_max [get_ports presetn]
 set_input_delay -clock pclk -min $input_min [get_ports presetn]
-set_false_path -from [get_ports {rst_n presetn}]
+set_false_path -from [get_ports rst_n] -to [get_clocks clk]
+set_false_path -from [get_ports presetn] -to [get_clocks pclk]
+
+# clk and pclk are asynchronous and only the APB bridge crosses between them.
+# Each held payload and each reset must reach the first flop of the other side
+# within about one period of that side's clock, before the phase bit or
+# synchronized reset that follows it is seen there. These paths are bounded
+# with a maximum delay instead of an asynchronous clock group, which would
+# take precedence and leave them untimed. Hold between the clocks has no
+# meaning and is not checked.
+set_max_delay $clk_period -from [get_clocks pclk] -to [get_clocks clk]
+set_max_delay $pclk_period -from [get_clocks clk] -to [get_clocks pclk]
+set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
+set_false_path -hold -from [get_clocks clk] -to [get_clocks pclk]
 
 # Reset nets are unbuffered until the layout builds their trees, so recovery and
 # removal are left out here. The layout report times them again after routing.
