@@ -99,6 +99,7 @@ module tb_control;
     bit exp_err;
     bit [31:0] exp_rdata;
     bit core_reset;
+    longint core_reset_time;
     longint start_time;
   } xfer_t;
 
@@ -458,6 +459,8 @@ module tb_control;
                      (!write || (cur.wdata == wdata && cur.strb == strb))) begin
           cur.performed++;
           check(cur.performed == 1, $sformatf("access to 0x%03h performed twice", addr));
+          check(!cur.core_reset, $sformatf(
+                "access to 0x%03h performed after a core reset met it", addr));
           cur.exp_err   = err;
           cur.exp_rdata = rdata;
         end else begin
@@ -497,8 +500,13 @@ module tb_control;
     m_cycle++;
   end
 
+  // an access is met by a core reset that falls from its setup up to the pclk edge that
+  // samples its pready; a fall in the time step of that edge comes after the sample
   always @(negedge rst_n_async) begin
-    if (cur.active) cur.core_reset = 1;
+    if (cur.active && !cur.core_reset) begin
+      cur.core_reset = 1;
+      cur.core_reset_time = $time;
+    end
     if (abandoned.active) abandoned.core_reset = 1;
   end
 
@@ -552,6 +560,7 @@ module tb_control;
         exp_err: 0,
         exp_rdata: 0,
         core_reset: !rst_n_async,
+        core_reset_time: $time,
         start_time: $time
     };
     #1;
@@ -597,14 +606,25 @@ module tb_control;
     end
   endtask
 
-  // wait until a late perform has been seen, then score the answer
+  // score the answer against the model
   task automatic settle(input bit required);
     bit err;
     bit [31:0] rdata;
+    string kind;
+    string what;
+    longint late;
+    kind  = cur.write ? "write" : "read";
     err   = pslverr;
     rdata = prdata;
+    late  = $time - cur.core_reset_time;
     check(!(pslverr && !pready), "PSLVERR without PREADY");
-    if (!err) begin
+    if (cur.core_reset) begin
+      // refused and not performed, whatever the model made of it before the reset
+      what = $sformatf("%s 0x%03h answered OKAY %0t after a core reset", kind, cur.addr, late);
+      check(err, what);
+      check(rdata == 0, "access met by a core reset returned data");
+      if (!err) abandoned.active = 0;
+    end else if (!err) begin
       check(cur.performed == 1, $sformatf("access to 0x%03h answered OKAY unperformed", cur.addr));
       check(!cur.exp_err, $sformatf("access to 0x%03h answered OKAY, model refuses", cur.addr));
       if (!cur.write) begin
@@ -614,12 +634,12 @@ module tb_control;
       abandoned.active = 0;
     end else begin
       check(rdata == 0, "refused access returned data");
-      if (cur.performed == 1 && !cur.core_reset) begin
+      if (cur.performed == 1) begin
         check(cur.exp_err, $sformatf("access to 0x%03h refused, model accepts", cur.addr));
       end
       if (cur.performed == 0) begin
-        check(!required || cur.core_reset, $sformatf(
-              "access to 0x%03h not taken after the bridge settled", cur.addr));
+        check(!required, $sformatf("access to 0x%03h not taken after the bridge settled", cur.addr
+              ));
       end
     end
     last_err = err;

@@ -474,8 +474,17 @@ task automatic test_wrap();
   idle_clk(4);
 endtask
 
-// one reset of a domain alone at a phase of an access in flight
-task automatic reset_during_access(input bit core, input int phase, input int length);
+// accesses after a reset, in the first cycle after it ends and once the bridge settled
+task automatic after_reset();
+  bit [31:0] rdata;
+  rd(AR0Sq, rdata);
+  wait_settled();
+  rd(AChiScale, rdata);
+  expect_rd(AId, 32'h4C50_0100, "ID after a reset");
+endtask
+
+// one APB reset alone at a phase of a write in flight
+task automatic apb_reset_during_access(input int phase, input int length);
   bit [31:0] rdata;
   bit err;
   bit [31:0] value;
@@ -483,32 +492,69 @@ task automatic reset_during_access(input bit core, input int phase, input int le
   fork
     apb(1, AChiScale, value, 4'hF, err, rdata);
     begin
-      if (core) begin
-        idle_clk(phase);
-        rst_n_async <= 1'b0;
-        idle_clk(length);
-        rst_n_async <= 1'b1;
-      end else begin
-        idle_pclk(phase);
-        presetn_async <= 1'b0;
-        idle_pclk(length);
-        presetn_async <= 1'b1;
-      end
+      idle_pclk(phase);
+      presetn_async <= 1'b0;
+      idle_pclk(length);
+      presetn_async <= 1'b1;
     end
   join
-  // first cycle after the reset ends, then once the bridge settled
-  rd(AR0Sq, rdata);
-  wait_settled();
-  rd(AChiScale, rdata);
-  expect_rd(AId, 32'h4C50_0100, "ID after a reset");
+  after_reset();
+endtask
+
+// one core reset alone, asserted a delay after an access to CHI_SCALE is called
+task automatic core_reset_during_access(input bit write, input longint delay, input int length);
+  bit [31:0] rdata;
+  bit err;
+  bit [31:0] value;
+  value = $urandom();
+  if (!write) wr(AChiScale, value);
+  fork
+    apb(write, AChiScale, value, write ? 4'hF : 4'h0, err, rdata);
+    begin
+      // the release waits half a clk period, because a fall in the time step of a rising clk
+      // edge would otherwise count that edge and could leave a pulse of no width
+      #(delay);
+      rst_n_async <= 1'b0;
+      #(ClkHalf);
+      idle_clk(length);
+      rst_n_async <= 1'b1;
+    end
+  join
+  after_reset();
+endtask
+
+// The core reset is swept in steps of half the faster clock's half period, each with a
+// random offset inside the step, from the call of the access to past its end. The span
+// is timed on an access without a reset, so that the sweep reaches the cycles in which
+// the acknowledge crosses back to pclk at every clock ratio.
+task automatic core_reset_sweep(input bit write);
+  bit [31:0] rdata;
+  bit err;
+  longint start;
+  longint span;
+  longint step;
+  if (!write) wr(AChiScale, $urandom());
+  start = $time;
+  apb(write, AChiScale, $urandom(), write ? 4'hF : 4'h0, err, rdata);
+  span = $time - start + 4 * longint'(pclk_half) + 4 * ClkHalf;
+  if (span < 28 * ClkHalf) span = 28 * ClkHalf;
+  step = ((pclk_half < ClkHalf) ? pclk_half : ClkHalf) / 2;
+  for (longint delay = 0; delay < span; delay += step) begin
+    longint jitter;
+    int length;
+    jitter = $urandom_range(0, int'(step) - 1);
+    length = $urandom_range(1, 6);
+    core_reset_during_access(write, delay + jitter, length);
+  end
 endtask
 
 task automatic test_resets();
   bit [31:0] rdata;
   wait_settled();
+  core_reset_sweep(1);
+  core_reset_sweep(0);
   for (int phase = 0; phase < 14; phase++) begin
-    reset_during_access(1, phase, $urandom_range(1, 6));
-    reset_during_access(0, phase, $urandom_range(1, 6));
+    apb_reset_during_access(phase, $urandom_range(1, 6));
   end
 
   // held core reset: refused and not performed
