@@ -66,15 +66,29 @@ event before the drain.
 An ``X`` record asserts its reset once every earlier beat has been accepted
 and every earlier APB access has started. Just before it, the APB host starts
 a read of ``R0_SQ``, so that one access is in flight when the reset asserts.
-After a core reset that access must end with PSLVERR. After an APB reset it
-is abandoned. The reset is released on a falling edge of its clock, and the
-APB host starts a read of ``ID`` in the first ``pclk`` cycle after it. It
+After an APB reset that access is abandoned. Every access that a core reset
+meets, from the start of its setup phase to the ``pclk`` edge that samples its
+completing ``pready``, must end with PSLVERR wherever in the access the reset
+asserts, and the host checks this at its ports for every access it makes. The
+reset is released on a falling edge of its clock, and the APB host starts a
+read of ``ID`` in the first ``pclk`` cycle after it. It
 repeats the read until one is performed. Each refused read must have started
 less than 16 ``pclk`` plus 16 ``clk`` cycles after the release, and the
 performed one must return the ID and not the answer of the abandoned read.
 The same bound is applied after an APB reset. Expected output events of the
 epoch that had not fully left are forgotten at a core reset, and expected
 values after it come from the model's next epoch.
+
+A record ``X core CYCLES at K N`` places the core reset in the ``W`` or ``R``
+record just before it, and no read of ``R0_SQ`` is added. The reset asserts
+K/N of an access length after the start of that access's setup phase, taking
+the length of the last access performed, from its setup phase to the edge
+that sampled its ``pready``. A reset that would fall within 50 ps of a rising
+edge of ``clk`` or ``pclk`` is moved 50 ps past the edge, because it would
+otherwise race the sampling of ``pready`` or of the streams. The record's
+response applies only if the access completed before the reset. The records
+after it wait until the bound has passed since the release, so that a
+read-back finds the core ready.
 
 A ``K`` record takes a snapshot or clears the counters while traffic runs,
 where the model cannot give the values. Its mode is ``snap`` (a write of
@@ -356,6 +370,16 @@ Tests
        setup phase starts 11 cycles to 1 cycle before the retire edge of the
        event before them, each checked at its one edge. ``pclk`` equals
        ``clk``.
+   * - reset_sweep_slow, reset_sweep_fast
+     - reset_sweep
+     - always
+     - A core reset of 6 cycles placed at each twentieth of a write and of a
+       read of ``R0_SQ``, from the start of the setup phase to the edge that
+       samples the completing ``pready``, after a write of a known value.
+       Every access that the reset meets must be refused, and ``R0_SQ`` must
+       read its reset value after the bound. ``pclk`` is 5.217 ns (three
+       ``clk`` periods) in reset_sweep_slow and equal to ``clk`` in
+       reset_sweep_fast.
 
 Cover points
 ------------
@@ -398,7 +422,14 @@ The testbench prints every cover point with its count as
        ``core_reset_forgets_events`` only in the resets tests
    * - ``core_reset_in_flight``, ``apb_reset_in_flight``
      - an access met by the reset
-     - the resets and snapshot_reset tests
+     - the resets and snapshot_reset tests, and ``core_reset_in_flight``
+       also in the reset_sweep tests
+   * - ``core_reset_in_setup_phase``, ``core_reset_in_access_phase``,
+       ``core_reset_after_access``
+     - an access met by a core reset in its setup phase, one met in its
+       access phase, and a placed reset that came after its access completed
+     - the reset_sweep tests, and ``core_reset_in_access_phase`` also in the
+       resets and snapshot_reset tests
    * - ``pslverr_after_core_reset``, ``pslverr_after_apb_reset``
      - accesses refused while the core side recovers
      - ``pslverr_after_core_reset`` in every test at power-on, and

@@ -135,10 +135,13 @@ class Case(RegisterAccess):
         self.block.drain()
         self.stim.append("D")
 
-    def reset_core(self, cycles):
+    def reset_core(self, cycles, at=None):
+        """a core reset, or with at = (k, n) one placed k/n of the way through the APB record
+        before it"""
         self.apply_event_known = True
         self.block.reset_core()
-        self.stim.append("X core %d" % cycles)
+        placed = "" if at is None else " at %d %d" % at
+        self.stim.append("X core %d%s" % (cycles, placed))
         self.expect.append("X core %d" % cycles)
 
     def reset_apb(self, cycles):
@@ -633,6 +636,33 @@ def case_resets(case):
     case.event(cluster(rng, 30, 30, 10, spread=110))
 
 
+# core resets at every twentieth of an access, from the start of its setup phase to the edge
+# that samples its completing pready
+RESET_STEPS = 20
+RESET_HOLD = 6
+
+
+def case_reset_sweep(case):
+    rng = case.rng
+    case.event(cluster(rng, 30, 30, 10, spread=110))
+    case.drain()
+    case.comment("core resets through a write of R0_SQ")
+    for step in range(RESET_STEPS + 1):
+        case.write(ADDR_R0_SQ, 777 + step)
+        case.write(ADDR_R0_SQ, 1015 + step)
+        case.reset_core(RESET_HOLD, at=(step, RESET_STEPS))
+        case.read(ADDR_R0_SQ)
+    case.comment("core resets through a read of R0_SQ")
+    for step in range(RESET_STEPS + 1):
+        case.write(ADDR_R0_SQ, 777 + step)
+        # the first read sets the length against which the testbench places the reset
+        case.read(ADDR_R0_SQ)
+        case.read(ADDR_R0_SQ)
+        case.reset_core(RESET_HOLD, at=(step, RESET_STEPS))
+        case.read(ADDR_R0_SQ)
+    case.event(cluster(rng, 30, 30, 10, spread=110))
+
+
 def counter_traffic(case, count):
     """physics, truncated, overlong and clustered events, with illegal types"""
     rng = case.rng
@@ -765,6 +795,7 @@ CASES = [
     ("snapshot_reset", 14, case_snapshot_reset),
     ("apply_timing", 15, case_apply_timing),
     ("retire_edge", 16, case_retire_edge),
+    ("reset_sweep", 17, case_reset_sweep),
 ]
 
 

@@ -70,6 +70,10 @@ task automatic access (bit write, logic [11:0] addr, logic [31:0] data, logic [3
     end
   end
   refused_by_reset = core_reset_hit || !rst_n;
+  if (!abandoned) begin
+    apb_done_time = $realtime;
+    if (!read_err) apb_performed_length = apb_done_time - apb_setup_time;
+  end
 
   // the core performs the access between the setup phase and the rise of pready
   pready_rose = !abandoned && pready_rise_time > apb_setup_time;
@@ -272,6 +276,7 @@ task automatic timed_write(int i);
 endtask
 
 task automatic run_records();
+  realtime ready_by;
   for (int i = 0; i < stim.size(); i++) begin
     case (stim[i].kind)
       RecWrite, RecRead: begin
@@ -300,9 +305,16 @@ task automatic run_records();
       end
       RecWriteAt: timed_write(i);
       RecResetCore, RecResetApb: begin
-        in_flight(i);
+        if (stim[i].steps == 0) in_flight(i);
         wait (reset_state.exists(i) && reset_state[i] >= 2);
         probe(stim[i].kind == RecResetCore, reset_release_time);
+
+        // a placed reset is followed by its read-back only once the core must be ready
+        if (stim[i].steps > 0) begin
+          ready_by = reset_release_time + ReadyBoundPclk * pclk_period_ns +
+              ReadyBoundClk * clk_period_ns;
+          if ($realtime < ready_by) #(ready_by - $realtime);
+        end
         reset_state[i] = 3;
       end
       default: ;

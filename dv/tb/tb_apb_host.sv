@@ -28,6 +28,33 @@ module tb_apb_host
 
   `include "tb_apb_flow.svh"
 
+  realtime core_reset_fall;
+  realtime setup_edge;
+
+  always @(negedge rst_n) core_reset_fall = $realtime;
+
+  // Every access that a core reset meets, from the start of its setup phase to the edge that
+  // samples its completing pready, must be refused, wherever in the access the reset falls.
+  always @(posedge pclk) begin
+    if (busy && psel && !penable) setup_edge = $realtime;
+    if (busy && presetn && psel && penable && pready === 1'b1 && (core_reset_hit || !rst_n)) begin
+      string met;
+      met = "in reset from before its setup phase";
+      if (core_reset_fall >= apb_setup_time) begin
+        met = $sformatf("%0.3f ns into it", core_reset_fall - apb_setup_time);
+        if (core_reset_fall < setup_edge) cover_hit("core_reset_in_setup_phase");
+        else cover_hit("core_reset_in_access_phase");
+      end
+      check(pslverr === 1'b1, $sformatf(
+            "%s %03h completes OKAY %0.3f ns after a core reset that asserted %s",
+            pwrite ? "write" : "read",
+            paddr,
+            $realtime - core_reset_fall,
+            met
+            ));
+    end
+  end
+
   function automatic bit addr_listed(logic [11:0] addr);
     int offset;
     if (addr[1:0] != 0) return 0;

@@ -26,6 +26,7 @@ package tb_replay_pkg;
     logic [127:0] beat;
     int cycles;
     int phase;
+    int steps;
     bit both;
     int epoch;
     int line;
@@ -64,6 +65,11 @@ package tb_replay_pkg;
   longint clk_period_ps;
   realtime apb_setup_time;
   longint last_event_edge;
+
+  // the edge that sampled the completing pready of the last access, and the time from the setup
+  // phase to that edge of the last access performed
+  realtime apb_done_time;
+  realtime apb_performed_length;
 
   // first beat of every event, by the stim index of its E record
   realtime first_beat_time[int];
@@ -313,6 +319,7 @@ package tb_replay_pkg;
           beat: 0,
           cycles: 0,
           phase: 0,
+          steps: 0,
           both: 0,
           epoch: epoch,
           line: line_number
@@ -397,6 +404,17 @@ package tb_replay_pkg;
             continue;
           end
           items = $sscanf(line, "%s %s %d", token, which, rec.cycles) - 2;
+          split_words(line, words);
+
+          // "at K N" places a core reset K/N of the way through the APB record before it
+          if (words.size() == 6 && words[3] == "at" && which == "core") begin
+            rec.phase = words[4].atoi();
+            rec.steps = words[5].atoi();
+            if (rec.phase < 0 || rec.steps <= 0) items = 0;
+          end else if (words.size() != 3) begin
+            items = 0;
+          end
+
           // both resets together behave as a core reset
           if (which == "core" || (both_allowed && which == "both")) begin
             rec.kind = RecResetCore;
@@ -432,6 +450,8 @@ package tb_replay_pkg;
     last_event = -1;
     last_counters = -1;
     foreach (stim[i]) begin
+      if (stim[i].steps > 0 && (i == 0 || !(stim[i-1].kind inside {RecWrite, RecRead})))
+        fail($sformatf("%s:%0d: a placed reset must follow a W or R record", path, stim[i].line));
       prev_upstream.push_back(last_upstream);
       prev_apb.push_back(last_apb);
       prev_drain.push_back(last_drain);
