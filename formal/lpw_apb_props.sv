@@ -57,6 +57,9 @@ module lpw_apb_props #(
   logic access_recovered;
   logic performed_now;
 
+  // core reset met by the access in flight
+  logic core_reset_in_access;
+
   assign any_reset_n = presetn_async && rst_n_async;
 
   always_ff @(posedge pclk) begin
@@ -130,6 +133,16 @@ module lpw_apb_props #(
     end
   end
 
+  // Set while the core reset is low, and cleared on an edge that completes an access or finds
+  // none, so that it holds any reset from the start of a setup phase to the completing edge.
+  always_ff @(posedge pclk or negedge rst_n_async) begin
+    if (!rst_n_async) begin
+      core_reset_in_access <= 1'b1;
+    end else if (!psel || (penable && pready)) begin
+      core_reset_in_access <= 1'b0;
+    end
+  end
+
   assign recovered = (pclk_since_reset >= CountWidth'(RECOVERY_CYCLES)) &&
       (clk_since_reset >= CountWidth'(RECOVERY_CYCLES));
   assign performed = perform_mark != issued_mark;
@@ -161,6 +174,9 @@ module lpw_apb_props #(
       if (pready && access_recovered && rst_n_async) begin
         assert (access_issued && performed && pslverr == perform_error);
       end
+
+      // an access met by a core reset is refused
+      if (pready && core_reset_in_access) assert (pslverr);
     end
   end
 `else
@@ -176,6 +192,8 @@ module lpw_apb_props #(
   assert property (@(posedge pclk) disable iff (!presetn_async || !rst_n_async)
       pready && access_recovered |-> access_issued && performed &&
       pslverr == perform_error);
+  assert property (@(posedge pclk) disable iff (!presetn_async)
+      pready && core_reset_in_access |-> pslverr);
 `endif
 
 endmodule
