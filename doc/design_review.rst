@@ -581,7 +581,7 @@ limit cases, and found five faults.
        against the cone), has a worst slack of +373.6 ps in its synthesis. A
        fourth lane stage is allowed if synthesis needs it, and the latency
        has room for it.
-     - ``make tau-synth`` (the lanes' slack), not yet measured
+     - ``make tau-synth`` (the lanes' slack, +81.6 ps)
    * - TI-4
      - A float64 model that decides cones on distances in radians cannot match
        the exact RTL on a cone edge. With an outer radius of 8281 a particle
