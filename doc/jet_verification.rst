@@ -652,10 +652,10 @@ block needs 90% of lines and of branches and every cover point hit.
      - result
    * - lines
      - 90%
-     - 100% of 527 lines
+     - 100% of 518 lines
    * - branches
      - 90%
-     - 100% of 303 branches
+     - 100% of 299 branches
    * - cover points
      - every one
      - all 89 hit

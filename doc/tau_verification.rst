@@ -965,10 +965,10 @@ and of branches and every cover point hit.
      - result
    * - lines
      - 90%
-     - 100% of 590 lines
+     - 100% of 591 lines
    * - branches
      - 90%
-     - 100% of 361 branches
+     - 100% of 363 branches
    * - cover points
      - every one
      - all 107 hit
@@ -982,7 +982,7 @@ the lane outputs, which only a faulty list or lane would take. The last
 covers the three arms of the lanes' ``group_of``. They are taken in every
 centre pass, but Verilator does not count a case item or an ``if`` whose only
 statement is a ``return``, so they read zero. Without any exclusion the
-block has 99.2% of 596 lines and 96.8% of 374 branches.
+block has 99.2% of 597 lines and 96.8% of 376 branches.
 
 The figures were measured by ``make coverage`` with ``JOBS=8`` in a build
 folder of the working tree, on a machine that other work shared. The run of
