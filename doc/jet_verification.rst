@@ -587,8 +587,9 @@ drops at the claim, the first beat's cycle and a ready bound, the retire
 record). Every proof is unbounded. ``formal/README.rst`` gives the properties,
 harnesses and run times. The same property modules are bound into the
 sorter, cluster and egress of every top-level test through
-``formal/jet_checks.f``, with the APB bridge's properties in the control, so the properties also run as concurrent assertions
-at the product size.
+``formal/jet_checks.f``, with the APB bridge's properties in the shared
+bridge, so the properties also run as concurrent assertions at the product
+size.
 
 Model tests
 -----------

@@ -776,9 +776,8 @@ Every proof is unbounded, and the seven runs took under three minutes of wall
 time together. The resolve also passes at a list of 8, outside the default
 list because it takes about 16 minutes. ``formal/README.rst`` gives the
 harnesses, sizes, engines and run times. The same property modules are
-bound into the ingest, lists, resolve, egress and control of every
-top-level test through ``formal/tau_checks.f`` (the control takes the APB
-bridge's properties), so the properties also run as concurrent
+bound into the ingest, lists, resolve, egress and shared APB bridge of
+every top-level test through ``formal/tau_checks.f``, so the properties also run as concurrent
 assertions at the size of each case. The 41 top-level tests pass in the
 simulator with every bound property.
 
